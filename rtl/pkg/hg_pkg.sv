@@ -380,6 +380,7 @@ package hg_pkg;
     hg_port_t      port;
     hg_in_reason_e reason;
     hg_len_t       length;
+    hg_ns_t        arrival_ns;
   } hg_in_event_t;
 
   typedef struct packed {

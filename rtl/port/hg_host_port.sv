@@ -21,7 +21,7 @@ module hg_host_port
   output logic [63:0] m_tdata_o,
   output logic [7:0]  m_tkeep_o,
   output logic        m_tlast_o,
-  output logic [15:0] m_tuser_o,
+  output logic [16:0] m_tuser_o,
 
   input  logic        out_valid_i,
   output logic        out_ready_o,

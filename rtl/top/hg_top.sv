@@ -31,7 +31,7 @@ module hg_top
   output logic [63:0]                    host_out_tdata_o,
   output logic [7:0]                     host_out_tkeep_o,
   output logic                           host_out_tlast_o,
-  output logic [15:0]                    host_out_tuser_o,
+  output logic [16:0]                    host_out_tuser_o,
 
   input  logic [15:0]                    s_axil_awaddr_i,
   input  logic [2:0]                     s_axil_awprot_i,
