@@ -1,0 +1,208 @@
+module hg_stamp_to_time
+  import hg_pkg::*;
+#(
+    parameter bit USE_NOW = 1'b0
+) (
+    input logic clk_i,
+    // disable iff in the assertions samples the reset as a plain signal
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    input logic        valid_i,
+    input hg_stamp_t   stamp_i,
+    input hg_obs_t     obs_i,
+    // cycle_valid and synced are the consumer's business
+    /* verilator lint_off UNUSEDSIGNAL */
+    input hg_timebus_t timebus_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output logic        valid_o,
+    output hg_arrival_t arrival_o
+);
+
+  `include "hg_assert.svh"
+
+  localparam int unsigned LATENCY = 9;
+  localparam int unsigned WORD_W = 32;
+  localparam int unsigned HALF_W = HG_COUNT_W + 1;
+  localparam int unsigned PRODUCT_W = HALF_W + 22;
+  localparam int unsigned OFFSET_W = HALF_W + 4;
+  localparam int unsigned FRAC_BITS = 16;
+
+  typedef logic [WORD_W-1:0] word_t;
+  typedef logic signed [HALF_W-1:0] half_t;
+  typedef logic signed [HALF_W+1:0] triple_t;
+  typedef logic signed [PRODUCT_W-1:0] product_t;
+  typedef logic signed [OFFSET_W-1:0] offset_t;
+  typedef logic signed [WORD_W:0] back_t;
+
+  // The bridge sees a count edge two to three core cycles late (the
+  // synchronizer and the binary register). Taking back the mean, 2.5 core
+  // cycles or 4.348 ns, leaves an error within half a core cycle. It is held
+  // with 16 fraction bits, and the bias adds the 0.5 ns that rounds the result
+  // to the nearest ns.
+  localparam product_t CORRECTION_FIX = product_t'(284939);
+  localparam product_t ROUND_FIX = product_t'(1) <<< (FRAC_BITS - 1);
+  localparam product_t BIAS = ROUND_FIX - CORRECTION_FIX;
+  localparam offset_t BIAS_HIGH = offset_t'(BIAS >>> FRAC_BITS);
+  localparam logic [FRAC_BITS-1:0] BIAS_LOW = BIAS[FRAC_BITS-1:0];
+
+  logic          [LATENCY-1:0] valid_q;
+
+  // snapshot
+  half_t                       half_q;
+  word_t                       age_q;
+  hg_ns_t                      now_q            [LATENCY-1];
+  hg_ns_t                      continuous_q     [LATENCY-1];
+  hg_cycle_num_t               cycle_num_q      [LATENCY-1];
+  hg_cycle_ns_t                cycle_ns_q       [LATENCY-1];
+  hg_cycle_ns_t                cycle_len_q      [LATENCY-1];
+  word_t                       age_pipe_q       [        6];
+
+  // count difference in half cycles of 3.2 ns
+  hg_count_t                   count_difference;
+
+  assign count_difference = stamp_i.count - obs_i.count;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_i) begin
+      if (USE_NOW) begin
+        half_q <= '0;
+        age_q  <= '0;
+      end else begin
+        half_q <= half_t'({count_difference, stamp_i.lane});
+        age_q  <= timebus_i.now.ns[WORD_W-1:0] - obs_i.ns[WORD_W-1:0];
+      end
+      now_q[0]        <= timebus_i.now.ns;
+      continuous_q[0] <= timebus_i.continuous_ns;
+      cycle_num_q[0]  <= timebus_i.cycle_num;
+      cycle_ns_q[0]   <= timebus_i.cycle_ns;
+      cycle_len_q[0]  <= timebus_i.cycle_len_ns;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int stage = 1; stage < int'(LATENCY) - 1; stage++) begin
+      if (valid_q[stage-1]) begin
+        now_q[stage]        <= now_q[stage-1];
+        continuous_q[stage] <= continuous_q[stage-1];
+        cycle_num_q[stage]  <= cycle_num_q[stage-1];
+        cycle_ns_q[stage]   <= cycle_ns_q[stage-1];
+        cycle_len_q[stage]  <= cycle_len_q[stage-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[LATENCY-2:0], valid_i};
+    end
+  end
+
+  // The offset is half x 3.2 ns, and 3.2 x 2^16 is 3 x 0x11111 (within 0.2 ns
+  // over the whole 16-bit count range), so the product is built from shifts.
+  triple_t                triple_q;
+  half_t                  half_pipe_q  [4];
+  product_t               times_17_q;
+  product_t               times_4369_q;
+  logic                   low_carry_q;
+  offset_t                partial_q;
+  offset_t                offset_q;
+  back_t                  back_d;
+  logic     [FRAC_BITS:0] low_sum;
+
+  assign low_sum = {1'b0, times_4369_q[FRAC_BITS-1:0]} + {1'b0, BIAS_LOW};
+  word_t back_q;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[0]) begin
+      triple_q       <= (triple_t'(half_q) <<< 1) + triple_t'(half_q);
+      half_pipe_q[0] <= half_q;
+      age_pipe_q[0]  <= age_q;
+    end
+    if (valid_q[1]) begin
+      times_17_q     <= (product_t'(triple_q) <<< 4) + product_t'(triple_q);
+      half_pipe_q[1] <= half_pipe_q[0];
+      age_pipe_q[1]  <= age_pipe_q[0];
+    end
+    if (valid_q[2]) begin
+      times_4369_q   <= (times_17_q <<< 8) + times_17_q;
+      half_pipe_q[2] <= half_pipe_q[1];
+      age_pipe_q[2]  <= age_pipe_q[1];
+    end
+    if (valid_q[3]) begin
+      // times 0x11111 is times 0x1111 plus the triple shifted by 16, which
+      // only touches the high part
+      low_carry_q <= low_sum[FRAC_BITS];
+      partial_q     <= offset_t'(times_4369_q >>> FRAC_BITS)
+                       + (offset_t'(half_pipe_q[2]) <<< 1) + offset_t'(half_pipe_q[2]);
+      age_pipe_q[3] <= age_pipe_q[2];
+    end
+    if (valid_q[4]) begin
+      offset_q      <= partial_q + BIAS_HIGH + offset_t'(low_carry_q);
+      age_pipe_q[4] <= age_pipe_q[3];
+    end
+    if (valid_q[5]) begin
+      back_q <= (USE_NOW || back_d[WORD_W]) ? '0 : word_t'(back_d[WORD_W-1:0]);
+    end
+  end
+
+  // How far the arrival lies behind now. A stamp is never later than the
+  // cycle that converts it, so a negative result (rounding on a very fresh
+  // stamp) is taken as zero.
+  assign back_d = back_t'(age_pipe_q[4]) - back_t'(offset_q);
+
+  // low words and the cycle-relative difference
+  word_t now_low_q;
+  word_t continuous_low_q;
+  logic  now_borrow_q;
+  logic  continuous_borrow_q;
+  back_t cycle_difference_q;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[6]) begin
+      {now_borrow_q, now_low_q} <= {1'b0, now_q[6][WORD_W-1:0]} - {1'b0, back_q};
+      {continuous_borrow_q, continuous_low_q} <= {1'b0, continuous_q[6][WORD_W-1:0]} - {1'b0, back_q};
+      cycle_difference_q <= back_t'(cycle_ns_q[6]) - back_t'(back_q);
+    end
+  end
+
+  // high words and one borrowed cluster cycle
+  hg_arrival_t arrival_q;
+  back_t       borrowed;
+
+  assign borrowed = cycle_difference_q + back_t'(cycle_len_q[7]);
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[7]) begin
+      arrival_q.ns <= {now_q[7][HG_NS_W-1:WORD_W] - word_t'(now_borrow_q), now_low_q};
+      arrival_q.continuous_ns <= {
+        continuous_q[7][HG_NS_W-1:WORD_W] - word_t'(continuous_borrow_q), continuous_low_q
+      };
+      if (cycle_len_q[7] == '0) begin
+        arrival_q.cycle_num <= '0;
+        arrival_q.cycle_ns  <= '0;
+      end else if (cycle_difference_q[WORD_W]) begin
+        arrival_q.cycle_num <= cycle_num_q[7] - 1'b1;
+        arrival_q.cycle_ns  <= hg_cycle_ns_t'(borrowed);
+      end else begin
+        arrival_q.cycle_num <= cycle_num_q[7];
+        arrival_q.cycle_ns  <= hg_cycle_ns_t'(cycle_difference_q);
+      end
+    end
+  end
+
+  assign valid_o   = valid_q[LATENCY-1];
+  assign arrival_o = arrival_q;
+
+  `HG_ASSERT(a_obs_valid, clk_i, rst_ni, valid_i && !USE_NOW |-> obs_i.valid)
+  // one borrowed cycle must be enough, so the arrival is less than a cluster
+  // cycle older than the start of the current one
+  `HG_ASSERT(
+      a_single_borrow, clk_i, rst_ni,
+      valid_q[7] && cycle_len_q[7] != '0 |-> !cycle_difference_q[WORD_W] || !borrowed[WORD_W])
+
+endmodule
