@@ -54,6 +54,10 @@ package hg_pkg;
   localparam int unsigned HG_QUEUES = 8;
   localparam int unsigned HG_QUEUE_W = 3;
 
+  // frames an egress port holds between fetch and the TX FIFO; the
+  // dispatcher's wire projection relies on this bound
+  localparam int unsigned HG_EGRESS_FRAMES = 4;
+
   typedef logic [HG_PORT_W-1:0] hg_port_t;
   typedef logic [HG_PORTS-1:0] hg_port_mask_t;
   typedef logic [HG_CELL_W-1:0] hg_cell_t;
@@ -170,6 +174,7 @@ package hg_pkg;
     hg_ns_t        continuous_ns;
     hg_cycle_num_t cycle_num;
     hg_cycle_ns_t  cycle_ns;
+    hg_cycle_ns_t  cycle_len_ns;
     logic          cycle_valid;
     logic          synced;
   } hg_timebus_t;
