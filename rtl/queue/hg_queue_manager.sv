@@ -1,37 +1,154 @@
 module hg_queue_manager
   import hg_pkg::*;
 #(
-  parameter int unsigned CELLS = HG_CELLS,
-  parameter int unsigned STREAMS = HG_STREAMS
+    parameter int unsigned CELLS   = HG_CELLS,
+    parameter int unsigned STREAMS = HG_STREAMS
 ) (
-  input  logic                                     clk_i,
-  input  logic                                     rst_ni,
-  output logic                                     init_done_o,
+    input  logic clk_i,
+    // disable iff in the assertions samples the reset as a plain signal
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    output logic init_done_o,
 
-  input  logic                                     enq_valid_i,
-  input  hg_enq_t                                  enq_i,
-  input  logic                                     tt_enq_valid_i,
-  input  hg_tt_enq_t                               tt_enq_i,
-  output logic                                     tt_enq_rsp_valid_o,
-  output logic [HG_MAC_PORTS-1:0]                  tt_enq_refused_o,
+    input  logic                          enq_valid_i,
+    input  hg_enq_t                       enq_i,
+    input  logic                          tt_enq_valid_i,
+    input  hg_tt_enq_t                    tt_enq_i,
+    output logic                          tt_enq_rsp_valid_o,
+    output logic       [HG_MAC_PORTS-1:0] tt_enq_refused_o,
 
-  output hg_qhead_t [HG_PORTS-1:0][HG_QUEUES-1:0]  qhead_o,
-  input  logic [HG_PORTS-1:0]                      deq_valid_i,
-  input  hg_queue_t [HG_PORTS-1:0]                 deq_queue_i,
+    output hg_qhead_t [HG_PORTS-1:0][HG_QUEUES-1:0] qhead_o,
+    input  logic      [HG_PORTS-1:0]                deq_valid_i,
+    input  hg_queue_t [HG_PORTS-1:0]                deq_queue_i,
 
-  input  logic [HG_MAC_PORTS-1:0]                  slot_req_valid_i,
-  input  hg_slot_req_t [HG_MAC_PORTS-1:0]          slot_req_i,
-  output logic [HG_MAC_PORTS-1:0]                  slot_rsp_valid_o,
-  output hg_slot_rsp_t [HG_MAC_PORTS-1:0]          slot_rsp_o,
+    input  logic         [HG_MAC_PORTS-1:0] slot_req_valid_i,
+    input  hg_slot_req_t [HG_MAC_PORTS-1:0] slot_req_i,
+    output logic         [HG_MAC_PORTS-1:0] slot_rsp_valid_o,
+    output hg_slot_rsp_t [HG_MAC_PORTS-1:0] slot_rsp_o,
 
-  output logic [HG_PORTS-1:0]                      discard_valid_o,
-  output hg_len_t [HG_PORTS-1:0]                   discard_frames_o,
+    output logic    [HG_PORTS-1:0] discard_valid_o,
+    output hg_len_t [HG_PORTS-1:0] discard_frames_o,
 
-  output logic [HG_PORTS-1:0]                      ecc_valid_o,
-  output hg_ecc_event_t [HG_PORTS-1:0]             ecc_event_o,
-  input  logic                                     inject_arm_i,
-  input  logic                                     inject_double_i,
-  output logic                                     inject_done_o
+    output logic          [HG_PORTS-1:0] ecc_valid_o,
+    output hg_ecc_event_t [HG_PORTS-1:0] ecc_event_o,
+    input  logic                         inject_arm_i,
+    input  logic                         inject_double_i,
+    output logic                         inject_done_o
 );
+
+  `include "hg_assert.svh"
+
+  // error injection, applied to the lowest-numbered port writing a link
+  logic                inject_armed_q;
+  logic                inject_double_q;
+  logic                inject_done_q;
+  logic [HG_PORTS-1:0] link_write;
+  logic [HG_PORTS-1:0] inject_select;
+
+  always_comb begin
+    inject_select = '0;
+    for (int unsigned port = 0; port < HG_PORTS; port++) begin
+      if (inject_armed_q && link_write[port] && (inject_select == '0)) begin
+        inject_select[port] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inject_armed_q  <= 1'b0;
+      inject_double_q <= 1'b0;
+      inject_done_q   <= 1'b0;
+    end else begin
+      inject_done_q <= |inject_select;
+      if (inject_arm_i) begin
+        inject_armed_q  <= 1'b1;
+        inject_double_q <= inject_double_i;
+      end else if (|inject_select) begin
+        inject_armed_q <= 1'b0;
+      end
+    end
+  end
+
+  assign inject_done_o = inject_done_q;
+
+  // RC and BE queues
+  for (genvar port = 0; port < HG_PORTS; port++) begin : g_port
+    hg_queue_port #(
+        .CELLS(CELLS),
+        .PORT (hg_port_t'(port))
+    ) u_port (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .enq_valid_i     (enq_valid_i && enq_i.port_mask[port]),
+        .enq_queue_i     (enq_i.queue_index),
+        .enq_handle_i    (enq_i.handle),
+        .enq_length_i    (enq_i.length),
+        .enq_sync_i      (enq_i.is_sync),
+        .qhead_o         (qhead_o[port]),
+        .deq_valid_i     (deq_valid_i[port]),
+        .deq_queue_i     (deq_queue_i[port]),
+        .discard_valid_o (discard_valid_o[port]),
+        .discard_frames_o(discard_frames_o[port]),
+        .ecc_valid_o     (ecc_valid_o[port]),
+        .ecc_event_o     (ecc_event_o[port]),
+        .link_write_o    (link_write[port]),
+        .inject_i        (inject_select[port]),
+        .inject_double_i (inject_double_q)
+    );
+  end
+
+  // every MAC port has its own slot pipeline, and all ports in the mask take
+  // an admission enqueue in the same cycle, which lines up their answers
+  logic [HG_MAC_PORTS-1:0] slot_init_done;
+  logic [HG_MAC_PORTS-1:0] slot_enq_valid;
+  logic [HG_MAC_PORTS-1:0] slot_enq_answered;
+  logic [HG_MAC_PORTS-1:0] slot_enq_refused;
+  logic [             1:0] tt_enq_delay_q;
+  logic                    init_done_q;
+
+  for (genvar port = 0; port < HG_MAC_PORTS; port++) begin : g_slots
+    assign slot_enq_valid[port] = tt_enq_valid_i && tt_enq_i.port_mask[port];
+
+    hg_slot_pipeline #(
+        .STREAMS(STREAMS)
+    ) u_slots (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .init_done_o    (slot_init_done[port]),
+        .enq_valid_i    (slot_enq_valid[port]),
+        .enq_stream_i   (tt_enq_i.stream),
+        .enq_handle_i   (tt_enq_i.handle),
+        .enq_length_i   (tt_enq_i.length),
+        .enq_sync_i     (tt_enq_i.is_sync),
+        .enq_target_i   (tt_enq_i.target_cycle),
+        .enq_rsp_valid_o(slot_enq_answered[port]),
+        .enq_refused_o  (slot_enq_refused[port]),
+        .req_valid_i    (slot_req_valid_i[port]),
+        .req_i          (slot_req_i[port]),
+        .rsp_valid_o    (slot_rsp_valid_o[port]),
+        .rsp_o          (slot_rsp_o[port])
+    );
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tt_enq_delay_q <= '0;
+      init_done_q    <= 1'b0;
+    end else begin
+      tt_enq_delay_q <= {tt_enq_delay_q[0], tt_enq_valid_i};
+      init_done_q    <= &slot_init_done;
+    end
+  end
+
+  assign init_done_o        = init_done_q;
+  assign tt_enq_rsp_valid_o = tt_enq_delay_q[1];
+  assign tt_enq_refused_o   = slot_enq_refused;
+
+  `HG_ASSERT(tt_answers_aligned, clk_i, rst_ni,
+             (slot_enq_answered & ~{HG_MAC_PORTS{tt_enq_delay_q[1]}}) == '0)
+
+  `HG_ASSERT(inject_single_port, clk_i, rst_ni, $onehot0(inject_select))
 
 endmodule

@@ -1,0 +1,445 @@
+Hinge-TTE interface specification
+=================================
+
+Hinge-TTE is a store-and-forward Ethernet switch block with eight 10 Gb/s XGMII
+ports and a host port. This document specifies what is seen at its ports and
+registers. It is the reference from which the testbench and its reference
+model are written, so every number that verification needs is given here.
+
+Frames enter on an XGMII receiver or on the host AXI4-Stream input. Each frame
+is classified on its destination address and VLAN ID, written into a shared
+cell buffer while it arrives, checked at its end by the admission pipeline and
+then queued to every destination port, or dropped and counted. Each egress
+port sends its queued frames in class order. Configuration, tables, counters
+and error logs are reached through the AXI4-Lite port.
+
+Top-level ports
+---------------
+
+All ports are on the core clock except the XGMII ports, which are on their own
+clocks. ``MAC_PORTS`` is 8 in the production configuration.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 10 10 54
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk_core_i``
+     - in
+     - 1
+     - Core clock, 575 MHz.
+   * - ``rst_core_ni``
+     - in
+     - 1
+     - Core reset, active low, asynchronous assertion.
+   * - ``clk_tx_i``
+     - in
+     - 1
+     - XGMII transmit clock shared by all ports, 156.25 MHz.
+   * - ``rst_tx_ni``
+     - in
+     - 1
+     - Transmit-domain reset, active low.
+   * - ``clk_rx_i``
+     - in
+     - 8
+     - XGMII receive clock of each port, 156.25 MHz, independent.
+   * - ``rst_rx_ni``
+     - in
+     - 8
+     - Receive-domain reset of each port, active low.
+   * - ``xgmii_rxd_i``, ``xgmii_rxc_i``
+     - in
+     - 8 x 64, 8 x 8
+     - XGMII receive data and control, single data rate on ``clk_rx_i``.
+   * - ``xgmii_txd_o``, ``xgmii_txc_o``
+     - out
+     - 8 x 64, 8 x 8
+     - XGMII transmit data and control on ``clk_tx_i``.
+   * - ``host_in_t*``
+     - in
+     - 64 data
+     - AXI4-Stream host input: ``tvalid``, ``tready`` (out), ``tdata``,
+       ``tkeep`` (8), ``tlast``, ``tuser`` (16).
+   * - ``host_out_t*``
+     - out
+     - 64 data
+     - AXI4-Stream host output: ``tvalid``, ``tready`` (in), ``tdata``,
+       ``tkeep`` (8), ``tlast``, ``tuser`` (17).
+   * - ``s_axil_*``
+     - in/out
+     - 32 data
+     - AXI4-Lite slave, 16-bit byte address, all five channels. ``awprot``
+       and ``arprot`` are ignored.
+   * - ``irq_o``
+     - out
+     - 1
+     - Level interrupt, high while any enabled status bit is set.
+
+The top-level parameters ``MAC_PORTS``, ``CELLS``, ``STREAMS``, ``BUCKETS`` and
+``DISPATCH_ENTRIES`` default to 8, 8,192, 4,096, 512 and 1,024. Reduced values
+are used only for proofs and reduced layouts.
+
+Byte and lane order
+-------------------
+
+XGMII lane n is bits 8n+7:8n of the data bus and bit n of the control bus.
+The first byte of a frame on the wire is lane 0 of the word that follows the
+start character when the start is on lane 0, and lane 4 of the word after the
+start word when the start is on lane 4. On the AXI4-Stream ports byte n of
+``tdata`` is bits 8n+7:8n and the first byte of a frame is byte 0 of its first
+beat. ``tkeep`` must be contiguous from byte 0, and only the last beat of a
+frame may have bytes missing.
+
+Frames on the host ports carry no FCS. Frames on the XGMII carry a preamble,
+SFD and FCS. Inside the switch a frame is stored without its FCS. Every length
+in this document that is not called a wire length is a stored length: a
+minimum-size 64-byte Ethernet frame has a stored length of 60.
+
+Clocks, resets and initialization
+---------------------------------
+
+Each domain has its own reset. A reset is asserted asynchronously and released
+synchronously to its clock. The effects of each reset alone are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Reset
+     - Effect
+   * - core
+     - Every frame inside the switch is lost without being counted. Frames
+       being transmitted are ended with an error character. Frames arriving on
+       the XGMII are dropped until the core is ready. The host input and the
+       AXI4-Lite port hold their ready outputs low. After release the core
+       clears its RAMs by hardware sweeps, which take at most 8,400 core
+       cycles, and then becomes ready. Counters, tables and configuration are
+       back at their reset values.
+   * - tx
+     - Every port's frame being transmitted is ended with an error character.
+       Frames that the egress ports dispatch while the transmitters are in
+       reset are discarded and counted as ``RESET_DROP``. Forwarding resumes
+       with the next frame after release.
+   * - rx n
+     - A frame that port n was receiving is dropped and counted as
+       ``TRUNCATED``. Frames arriving on port n during the reset are lost.
+       Other ports are not affected.
+
+No port accepts a transfer while the logic behind it is in reset or
+initializing. The first transfer in the first cycle after a reset ends is
+handled normally, once the core is ready. The status register's ready bit
+(see the register map) reports the end of initialization.
+
+XGMII receive
+-------------
+
+A frame starts with the start character (0xFB, control) on lane 0 or lane 4,
+followed by six 0x55 bytes and the SFD (0xD5). A frame whose preamble or SFD
+differs is not received, and it is counted as ``RX_DROPPED``. The frame ends at
+the terminate character (0xFD). The last four bytes before it are the FCS.
+
+.. list-table:: Receive errors
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Status
+     - Condition
+   * - ``FCS``
+     - The FCS does not match the frame.
+   * - ``RUNT``
+     - The stored length is under 60 bytes.
+   * - ``OVERSIZE``
+     - The wire frame is longer than 9,216 bytes. Only its first 9,212 bytes
+       are stored.
+   * - ``CODE``
+     - A control character other than the terminate, or an error character,
+       appears inside the frame.
+   * - ``TRUNCATED``
+     - The frame was cut by a reset or by a full receive FIFO.
+
+When several conditions hold, the one listed lowest in the table above is
+reported, except that ``FCS`` is reported only when no other condition holds.
+A frame with any receive error is dropped by admission and counted under the
+reason that matches its status.
+
+Every received frame is stamped with the time of the receive clock cycle that
+carried its start character, plus 3.2 ns when the start was on lane 4. The
+stamp is converted to synchronized time. The converted arrival time is within
+5.2 ns of the true time of the start character, with receive clocks up to
+200 ppm away from the core clock. The last arrival time of each port can be
+read through the register map.
+
+XGMII transmit
+--------------
+
+The transmitter sends the start character on lane 0 or lane 4, the preamble,
+the SFD, the frame, the FCS that it generates, and the terminate character.
+Between frames it keeps a deficit idle count, so every gap is 9 to 15 bytes and
+the average gap is 12 bytes. A frame that ends with an error (an uncorrectable
+buffer error, or a reset) has an error character (0xFE, control) in place of
+its remaining bytes, FCS and terminate, followed by idle.
+
+Frames with a launch time (sync frames, and TT frames when time-triggered
+dispatch is configured) are held until the transmit cycle and lane of their
+launch time. A frame whose launch time has already passed when the
+transmitter could start it is sent at once and counted as ``LATE_LAUNCH``.
+
+The fetch latency is at most 160 ns. It is measured from the core cycle in
+which an idle egress port accepts a frame from its dispatcher to the start
+character of that frame at the XGMII of an idle transmitter.
+
+Host ports
+----------
+
+The host input accepts frames without FCS. A frame shorter than 60 bytes is
+padded with zero bytes to 60. ``tuser[0]`` on the ``tlast`` beat marks the frame
+bad. It is then dropped and counted as ``CODE``. Other ``tuser`` bits are
+ignored. ``tready`` is low while the core is in reset or initializing and may
+be low at any time for back-pressure. The host input sustains one beat per
+core cycle with 60-byte frames.
+
+The host output delivers frames without FCS. ``tuser[11:0]`` holds the stream
+number and ``tuser[15:12]`` the ingress port (8 for the host), constant for the
+whole frame. ``tuser[16]`` is set on the ``tlast`` beat of a frame that ended
+with an error. Such a frame may be shorter than the original. The host output
+never drops a frame because of back-pressure.
+
+Classification
+--------------
+
+The lookup key is the destination MAC address (the first six bytes of the
+frame) together with a VLAN ID. A frame carries an outer tag when bytes 12 and
+13 hold TPID 0x8100 or 0x88A8. An inner tag with TPID 0x8100 may follow the
+outer tag and is skipped. The VLAN ID is the outer tag's VID, or the ingress
+port's default VID when the frame is untagged or the outer VID is zero. The
+EtherType follows the tags. A frame with EtherType 0x88B5 is a sync frame.
+
+The key is looked up in a table of up to 4,096 entries, each naming a stream.
+The table is written through the register map (insert, delete and lookup
+commands). A key that is not present is a miss. A stream's record is read from
+the stream table bank of the frame's epoch (the active bank when the frame
+arrives). The record holds:
+
+.. list-table:: Stream record
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``valid``
+     - 1
+     - The stream exists in this bank.
+   * - ``class``
+     - 4
+     - Traffic class (see below).
+   * - ``port_mask``
+     - 9
+     - Destination ports, bit 8 for the host.
+   * - ``pcp_rewrite``
+     - 1
+     - Rewrite the outer tag's PCP on egress.
+   * - ``pcp``
+     - 3
+     - The PCP written when ``pcp_rewrite`` is set.
+   * - ``max_len``
+     - 14
+     - Largest wire length of a TT frame, FCS included.
+   * - ``window_open``, ``window_close``
+     - 30 each
+     - TT acceptance window in ns within the cluster cycle.
+   * - ``rc_interval``
+     - 32
+     - RC minimum interframe interval in ns.
+   * - ``rc_jitter``
+     - 32
+     - RC jitter allowance in ns.
+
+.. list-table:: Traffic classes
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Class
+     - Code
+     - Queue
+   * - BE0 to BE5
+     - 0 to 5
+     - Best-effort queues 0 to 5
+   * - RC0, RC1
+     - 6, 7
+     - Rate-constrained queues 6 and 7
+   * - TT
+     - 8
+     - Time-triggered slot of the stream
+
+Admission
+---------
+
+Admission handles one frame per core cycle in end-of-frame order. It applies
+the checks below in order, and the first that fails decides the drop reason.
+A frame that passes every check is forwarded to every port in its port mask.
+The switch does not remove the ingress port from the mask.
+
+.. list-table:: Admission checks and ingress counter reasons
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - Code
+     - Reason
+     - Condition
+   * - 0
+     - ``FORWARDED``
+     - Every check passed.
+   * - 1 to 5
+     - ``FCS``, ``RUNT``, ``OVERSIZE``, ``CODE``, ``TRUNCATED``
+     - Receive status of the frame.
+   * - 6
+     - ``MISS``
+     - The key is not in the table, or the header is shorter than six bytes.
+   * - 7
+     - ``STREAM_INVALID``
+     - The record is not valid in the frame's epoch, its port mask is empty,
+       or it is a TT stream routed to the host.
+   * - 10
+     - ``TT_UNSYNC``
+     - A TT frame while the time base is not synchronized.
+   * - 9
+     - ``TT_LENGTH``
+     - A TT frame whose wire length exceeds ``max_len``.
+   * - 8
+     - ``TT_WINDOW``
+     - A TT frame whose arrival, in ns within the cluster cycle, lies outside
+       ``window_open`` to ``window_close`` inclusive.
+   * - 12
+     - ``RC_POLICED``
+     - An RC frame that does not conform (see below).
+   * - 13
+     - ``BE_RATE``
+     - A BE frame that the ingress port's rate limit refuses.
+   * - 14
+     - ``BUFFER``
+     - A cell of the frame was refused by buffer admission.
+   * - 11
+     - ``TT_SLOT_FULL``
+     - A TT frame whose slot already holds two frames on every port of its
+       mask. A TT frame refused by only some ports is forwarded to the others.
+   * - 15
+     - ``RX_DROPPED``
+     - Counted by the receiver for a frame dropped before the core (bad
+       preamble, core not ready). Counted with zero bytes.
+
+Every frame that reaches admission is counted once under its ingress port and
+reason, with its stored length as bytes. A frame whose key hit is also counted
+under its stream, as accepted or dropped.
+
+RC policing uses virtual scheduling per stream on the low 32 bits of the
+arrival time in ns, compared as signed 32-bit differences. A stream that is
+idle conforms. Otherwise a frame conforms when its arrival is not earlier than
+``next - rc_jitter``. A conforming frame sets ``next`` to the later of its
+arrival and ``next``, plus ``rc_interval``, and the stream stops being idle. A
+frame that does not conform changes nothing. Every stream becomes idle at
+initialization and again within 10 ms after its ``next`` has passed, so a
+stream that has been silent for any length of time conforms.
+
+The BE rate limit of each ingress port is a token bucket in bytes with
+``rate`` in units of 1/65,536 byte per core cycle and ``burst`` in bytes. It is
+full at reset and while the limit is disabled. A BE frame is accepted when the
+bucket holds at least its stored length, and the frame then takes that many
+bytes from the bucket, even if a later check drops it. Each bank of the
+configuration has its own bucket per port, and a frame uses the bucket of its
+epoch.
+
+Buffer
+------
+
+The buffer holds ``CELLS`` cells of 64 bytes. A frame of stored length L uses
+ceil(L/64) cells. Buffer admission is charged per cell against the frame's
+ingress port and class. A cell is granted while the port and class use fewer
+cells than their reserved share. Beyond that, a cell is granted while the use
+beyond the reserved share is below the shared threshold and the shared pool
+has a cell left. The shared pool is every cell outside the reserved shares,
+less lost cells. When a cell is refused, the frame stores nothing further and
+is dropped as ``BUFFER`` at admission. Its cells return to the pool.
+
+A frame's cells return to the pool when the last of its copies has been sent
+or discarded. After any period of exhaustion, when the congestion ends, every
+cell that is not lost returns, and forwarding continues at full rate.
+
+The buffer data and the cell links are protected by SECDED. A single-bit error
+is corrected and logged. A double-bit error in data ends every copy that reads
+the affected beat with an error character, counted as ``ECC_ABORT``, and the
+frame's cells are still freed. A double-bit error in one copy of a cell link
+is repaired from the other copy. When both copies fail, the cells behind the
+broken link are lost until the next core reset, and the lost-cell count shows
+them.
+
+Queues and egress
+-----------------
+
+Each egress port has eight queues, one per RC and BE class. Frames of one
+class from one ingress port leave an egress port in the order in which they
+arrived. Frames of different ingress ports may interleave in any order that
+admission produced. The queues are served in this order: RC0, RC1, BE5, BE4,
+BE3, BE2 by strict priority, then BE1 and BE0 by deficit round robin with a
+quantum in bytes per port and class. A queue that becomes empty loses its
+deficit.
+
+When a frame's record sets ``pcp_rewrite`` and the frame carries an outer tag,
+the PCP field of that tag (bits 7:5 of byte 14) is replaced on egress. Nothing
+else in a frame is changed, except the correction field of sync frames.
+
+A double-bit error in a queue link discards the rest of that queue. The
+discarded frames are counted as ``QUEUE_DISCARD`` and their cells are lost.
+
+.. list-table:: Egress counter kinds
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - Code
+     - Kind
+     - Counted when
+   * - 0
+     - ``SENT``
+     - A frame was sent complete.
+   * - 1
+     - ``ECC_ABORT``
+     - A frame was ended with an error character for an uncorrectable buffer
+       error.
+   * - 2
+     - ``TT_LATE``
+     - A TT frame was discarded because its target cycle had passed.
+   * - 3
+     - ``RESET_DROP``
+     - A frame was discarded or cut because the transmitter was in reset.
+   * - 4
+     - ``LATE_LAUNCH``
+     - A frame with a launch time started late (counted with zero bytes).
+   * - 5
+     - ``QUEUE_DISCARD``
+     - Frames discarded after a queue link error (frames only).
+   * - 6
+     - ``SCRUBBED``
+     - A TT frame was discarded because its stream no longer routes to the
+       port.
+   * - 7
+     - ``OVERSIZE_DROP``
+     - Reserved.
+
+Time
+----
+
+Synchronized time is a 64-bit count of nanoseconds with 32 fractional bits. It
+advances every core cycle by the increment register (32.32 ns), whose reset
+value 0x1_BD37_A6F5 matches a 575 MHz core clock. It can be read atomically and
+set through the register map. The cluster cycle length (up to 10^9 ns, reset
+value 1,000,000 ns) divides time into cluster cycles, and cycle n starts at n
+times the length.
+
+Registers
+---------
+
+.. include:: registers.rst

@@ -1,0 +1,273 @@
+module hg_rc_policer
+  import hg_pkg::*;
+#(
+    parameter int unsigned STREAMS = HG_STREAMS
+) (
+    input  logic clk_i,
+    // disable iff in the assertions samples the reset as a plain signal
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    output logic init_done_o,
+
+    input  logic [31:0] now_i,
+    output logic        sweep_urgent_o,
+
+    input logic              read_valid_i,
+    input hg_stream_t        read_stream_i,
+    input logic       [31:0] read_arrival_i,
+    input logic       [31:0] read_jitter_i,
+    input logic       [31:0] read_interval_i,
+
+    output logic conform_o,
+    input  logic update_i
+);
+
+  `include "hg_assert.svh"
+
+  typedef struct packed {
+    logic        idle;
+    logic [31:0] next;
+  } state_t;
+
+  localparam int unsigned STATE_W = $bits(state_t);
+  localparam int unsigned ADDR_W = (STREAMS > 1) ? $clog2(STREAMS) : 1;
+
+  // a stream is swept idle once its next lies this far in the past, which
+  // is longer than any admission delay and far short of the 2^31 ns wrap
+  localparam int unsigned IDLE_AGE_BIT = 23;
+  localparam int unsigned URGENT_WAIT = 8;
+
+  typedef logic [ADDR_W-1:0] address_t;
+
+  typedef enum logic [1:0] {
+    SWEEP_INIT,
+    SWEEP_READ,
+    SWEEP_CHECK,
+    SWEEP_WRITE
+  } sweep_state_e;
+
+  // RAM ports
+  logic     ram_write;
+  address_t ram_write_address;
+  state_t   ram_write_data;
+  logic     ram_read;
+  address_t ram_read_address;
+  state_t   ram_read_data;
+
+  hg_ram_1r1w #(
+      .DEPTH(STREAMS),
+      .WIDTH(STATE_W)
+  ) u_state_ram (
+      .clk_i    (clk_i),
+      .wr_en_i  (ram_write),
+      .wr_addr_i(ram_write_address),
+      .wr_data_i(ram_write_data),
+      .rd_en_i  (ram_read),
+      .rd_addr_i(ram_read_address),
+      .rd_data_o(ram_read_data)
+  );
+
+  // checked frame and its view of the stream state
+  address_t        frame_stream_q;
+  logic            frame_fresh_q;
+  logic            frame_override_q;
+  state_t          frame_state_q;
+  state_t          frame_state;
+  logic     [31:0] arrival_q;
+  logic     [31:0] arrival_jitter_q;
+  logic     [31:0] arrival_interval_q;
+  logic     [31:0] interval_q;
+
+  assign frame_state = (frame_fresh_q && !frame_override_q) ? ram_read_data : frame_state_q;
+
+  // compare and both sums side by side
+  logic          early;
+  logic          behind;
+  logic   [31:0] next_plus_interval;
+  state_t        frame_update;
+
+  assign early              = $signed(arrival_jitter_q - frame_state.next) < 0;
+  assign behind             = $signed(arrival_q - frame_state.next) < 0;
+  assign next_plus_interval = frame_state.next + interval_q;
+
+  assign conform_o          = frame_state.idle || !early;
+
+  always_comb begin
+    frame_update.idle = 1'b0;
+    if (frame_state.idle || !behind) begin
+      frame_update.next = arrival_interval_q;
+    end else begin
+      frame_update.next = next_plus_interval;
+    end
+  end
+
+  // sweep
+  sweep_state_e                     sweep_state_q;
+  sweep_state_e                     sweep_state_d;
+  address_t                         sweep_stream_q;
+  logic                             sweep_dirty_q;
+  state_t                           sweep_data_q;
+  logic         [             31:0] now_q;
+  logic         [              3:0] sweep_wait_q;
+  logic                             init_done_q;
+  logic                             sweep_write;
+  logic                             sweep_read;
+  logic                             sweep_advance;
+  logic         [31-IDLE_AGE_BIT:0] age;
+  logic                             stale;
+
+  assign age   = (32 - IDLE_AGE_BIT)'((now_q - ram_read_data.next) >> IDLE_AGE_BIT);
+  assign stale = !ram_read_data.idle && !age[31-IDLE_AGE_BIT] && (age != '0);
+
+  always_comb begin
+    sweep_state_d = sweep_state_q;
+    sweep_read    = 1'b0;
+    sweep_write   = 1'b0;
+    sweep_advance = 1'b0;
+    case (sweep_state_q)
+      SWEEP_INIT: begin
+        sweep_write   = 1'b1;
+        sweep_advance = 1'b1;
+        if (sweep_stream_q == address_t'(STREAMS - 1)) begin
+          sweep_state_d = SWEEP_READ;
+        end
+      end
+      SWEEP_READ: begin
+        if (!read_valid_i) begin
+          sweep_read    = 1'b1;
+          sweep_state_d = SWEEP_CHECK;
+        end
+      end
+      SWEEP_CHECK: begin
+        if (stale && !sweep_dirty_q) begin
+          sweep_state_d = SWEEP_WRITE;
+        end else begin
+          sweep_advance = 1'b1;
+          sweep_state_d = SWEEP_READ;
+        end
+      end
+      SWEEP_WRITE: begin
+        if (sweep_dirty_q) begin
+          sweep_advance = 1'b1;
+          sweep_state_d = SWEEP_READ;
+        end else if (!update_i) begin
+          sweep_write   = 1'b1;
+          sweep_advance = 1'b1;
+          sweep_state_d = SWEEP_READ;
+        end
+      end
+      default: sweep_state_d = SWEEP_INIT;
+    endcase
+  end
+
+  // frame accesses win both ports and the sweep takes the cycles they leave
+  always_comb begin
+    ram_read          = read_valid_i || sweep_read;
+    ram_read_address  = read_valid_i ? address_t'(read_stream_i) : sweep_stream_q;
+    ram_write         = update_i || sweep_write;
+    ram_write_address = update_i ? frame_stream_q : sweep_stream_q;
+    if (update_i) begin
+      ram_write_data = frame_update;
+    end else if (sweep_state_q == SWEEP_INIT) begin
+      ram_write_data = '{idle: 1'b1, next: '0};
+    end else begin
+      ram_write_data = sweep_data_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_state_q  <= SWEEP_INIT;
+      sweep_stream_q <= '0;
+      sweep_dirty_q  <= 1'b0;
+      sweep_wait_q   <= '0;
+      init_done_q    <= 1'b0;
+      now_q          <= '0;
+    end else begin
+      sweep_state_q <= sweep_state_d;
+      now_q         <= now_i;
+      if (sweep_advance) begin
+        sweep_stream_q <= (sweep_stream_q == address_t'(STREAMS - 1)) ? '0 : sweep_stream_q + 1'b1;
+      end
+      if (sweep_state_q == SWEEP_INIT && sweep_state_d == SWEEP_READ) begin
+        init_done_q <= 1'b1;
+      end
+
+      // a frame update from the sweep read on, including one in the cycle of
+      // the read itself, makes the swept word stale
+      sweep_dirty_q <= (update_i && frame_stream_q == sweep_stream_q) || (sweep_dirty_q && !sweep_read);
+
+      if (sweep_read || sweep_write || sweep_advance || sweep_state_q == SWEEP_CHECK) begin
+        sweep_wait_q <= '0;
+      end else if (sweep_wait_q != 4'(URGENT_WAIT)) begin
+        sweep_wait_q <= sweep_wait_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sweep_state_q == SWEEP_CHECK) begin
+      sweep_data_q <= '{idle: 1'b1, next: ram_read_data.next};
+    end
+  end
+
+  assign init_done_o    = init_done_q;
+  assign sweep_urgent_o = (sweep_wait_q == 4'(URGENT_WAIT));
+
+  // the frame keeps its own copy of the state and follows every write to its
+  // stream, because the RAM output is lost to the next read and a same-cycle
+  // write returns the old word
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frame_fresh_q    <= 1'b0;
+      frame_override_q <= 1'b0;
+    end else begin
+      frame_fresh_q <= read_valid_i;
+      if (read_valid_i) begin
+        frame_override_q <= ram_write && (ram_write_address == address_t'(read_stream_i));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_valid_i) begin
+      frame_stream_q     <= address_t'(read_stream_i);
+      frame_state_q      <= ram_write_data;
+      arrival_q          <= read_arrival_i;
+      arrival_jitter_q   <= read_arrival_i + read_jitter_i;
+      arrival_interval_q <= read_arrival_i + read_interval_i;
+      interval_q         <= read_interval_i;
+    end else if (ram_write && ram_write_address == frame_stream_q) begin
+      frame_state_q <= ram_write_data;
+    end else begin
+      frame_state_q <= frame_state;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // a round of the sweep stays within about 142 us at full size, far inside
+  // the window in which a stale stream must be marked idle
+  localparam int unsigned ROUND_CYCLES_MAX = (2 * URGENT_WAIT + 4) * STREAMS;
+
+  int unsigned round_cycles_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      round_cycles_q <= '0;
+    end else if (sweep_advance && (sweep_stream_q == address_t'(STREAMS - 1))) begin
+      round_cycles_q <= '0;
+    end else begin
+      round_cycles_q <= round_cycles_q + 1'b1;
+    end
+  end
+
+  `HG_INVARIANT(sweep_round_bounded, clk_i, rst_ni, round_cycles_q <= ROUND_CYCLES_MAX)
+`endif
+
+  `HG_ASSERT(no_frames_during_init, clk_i, rst_ni, !init_done_q |-> !(read_valid_i || update_i))
+  `HG_ASSERT(update_after_check, clk_i, rst_ni, update_i |-> conform_o)
+  `HG_ASSERT(urgent_is_served, clk_i, rst_ni,
+             sweep_urgent_o && !read_valid_i && !update_i |=> !sweep_urgent_o)
+
+endmodule
