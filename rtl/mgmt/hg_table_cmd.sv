@@ -1,0 +1,114 @@
+module hg_table_cmd
+  import hg_pkg::*;
+(
+    input logic clk_i,
+    // disable iff in the assertions samples the reset as a plain signal
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    input logic          start_i,
+    input hg_table_req_t command_i,
+    input logic          active_bank_i,
+    input logic          schedule_started_i,
+
+    output logic             busy_o,
+    output logic             done_o,
+    output logic             refused_o,
+    output hg_table_status_e status_o,
+    output hg_stream_t       stream_o,
+    output hg_stream_rec_t   result_o,
+
+    output logic          table_req_valid_o,
+    input  logic          table_req_ready_i,
+    output hg_table_req_t table_req_o,
+    input  logic          table_rsp_valid_i,
+    input  hg_table_rsp_t table_rsp_i
+);
+
+  `include "hg_assert.svh"
+
+  typedef enum logic [1:0] {
+    CMD_IDLE,
+    CMD_REQUEST,
+    CMD_RESPONSE
+  } cmd_state_e;
+
+  cmd_state_e       state_q;
+  hg_table_req_t    request_q;
+  logic             done_q;
+  logic             refused_q;
+  hg_table_status_e status_q;
+  hg_stream_t       stream_q;
+  hg_stream_rec_t   result_q;
+  logic             locked;
+  logic             responded;
+
+  assign responded = table_rsp_valid_i && (state_q == CMD_RESPONSE
+                     || (state_q == CMD_REQUEST && table_req_ready_i));
+
+  // the active bank of a started schedule only takes reads
+  assign locked = (command_i.op == HG_TBL_STREAM_WRITE) && schedule_started_i
+                  && (command_i.bank == active_bank_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q   <= CMD_IDLE;
+      request_q <= '0;
+      done_q    <= 1'b0;
+      refused_q <= 1'b0;
+      status_q  <= HG_TBL_OK;
+      stream_q  <= '0;
+      result_q  <= '0;
+    end else begin
+      done_q    <= 1'b0;
+      refused_q <= 1'b0;
+      unique case (state_q)
+        CMD_IDLE: begin
+          if (start_i && locked) begin
+            status_q  <= HG_TBL_LOCKED;
+            stream_q  <= command_i.stream;
+            done_q    <= 1'b1;
+            refused_q <= 1'b1;
+          end else if (start_i) begin
+            request_q <= command_i;
+            state_q   <= CMD_REQUEST;
+          end
+        end
+        CMD_REQUEST: begin
+          if (table_req_ready_i) begin
+            state_q <= CMD_RESPONSE;
+          end
+        end
+        CMD_RESPONSE: ;
+        default: state_q <= CMD_IDLE;
+      endcase
+
+      // a response may come in the cycle its request is taken
+      if (responded) begin
+        status_q <= table_rsp_i.status;
+        stream_q <= table_rsp_i.stream;
+        done_q   <= 1'b1;
+        state_q  <= CMD_IDLE;
+        if (request_q.op == HG_TBL_STREAM_READ && table_rsp_i.status == HG_TBL_OK) begin
+          result_q <= table_rsp_i.rec;
+        end
+      end
+    end
+  end
+
+  assign busy_o            = (state_q != CMD_IDLE);
+  assign done_o            = done_q;
+  assign refused_o         = refused_q;
+  assign status_o          = status_q;
+  assign stream_o          = stream_q;
+  assign result_o          = result_q;
+  assign table_req_valid_o = (state_q == CMD_REQUEST);
+  assign table_req_o       = request_q;
+
+  `HG_INVARIANT(a_table_start_idle, clk_i, rst_ni, !start_i || state_q == CMD_IDLE)
+  `HG_INVARIANT(a_table_rsp_expected, clk_i, rst_ni, !table_rsp_valid_i || responded)
+  `HG_ASSERT(a_table_req_held, clk_i, rst_ni,
+             table_req_valid_o && !table_req_ready_i |=> table_req_valid_o && $stable(table_req_o))
+
+endmodule
