@@ -6,8 +6,11 @@ module hg_reset_sync #(
   output logic rst_no
 );
 
-  // asserted at once, released after STAGES clock edges
+  // asserted at once, released after STAGES clock edges; the last stage
+  // drives asynchronous resets downstream, which is the point of this cell
+  /* verilator lint_off SYNCASYNCNET */
   logic [STAGES-1:0] stage_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -18,13 +18,11 @@ module hg_secded_dec #(
 
   logic [DATA_W-1:0]  data;
   logic [CHECK_W-1:0] check;
-  logic               parity;
   logic [CHECK_W-1:0] syndrome_d;
   logic               parity_error_d;
 
   assign data   = code_i[DATA_W-1:0];
   assign check  = code_i[DATA_W+:CHECK_W];
-  assign parity = code_i[CODE_W-1];
 
   // syndrome
   always_comb begin

@@ -436,10 +436,8 @@ package hg_pkg;
   // five is a multiply by its 18-bit reciprocal, exact below 2^16
   function automatic logic [15:0] hg_wire_ns(hg_len_t length);
     logic [15:0] quarter_ns;
-    logic [33:0] product;
     quarter_ns = 16'((16'(length) + 16'(HG_PREAMBLE_BYTES + HG_FCS_BYTES)) * 16'd4 + 16'd4);
-    product = 34'(quarter_ns) * 34'd52429;
-    return product[33:18];
+    return 16'((34'(quarter_ns) * 34'd52429) >> 18);
   endfunction
 
 endpackage

@@ -102,8 +102,11 @@ module hg_top
 
   assign core_ready = mgmt_done;
 
-  // configuration
+  // configuration; schedule_started only gates table writes inside the
+  // register file, so the top reads every other field
+  /* verilator lint_off UNUSEDSIGNAL */
   hg_cfg_t cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // tx cycle count shared by the transmitters
   hg_count_t tx_count;
@@ -218,7 +221,7 @@ module hg_top
     .rst_ni          (rst_core_n),
     .cycle_len_ns_i  (cfg.cycle_len_ns),
     .increment_i     (cfg.increment),
-    .synced_i        (1'b1),
+    .synced_i        (!cfg.sync_enable),
     .step_valid_i    (1'b0),
     .step_ns_i       ('0),
     .set_valid_i     (time_set_valid),
@@ -500,8 +503,11 @@ module hg_top
     if (port < MAC_PORTS || port == HG_HOST_PORT) begin : g_used
       localparam bit HOST = (port == HG_HOST_PORT);
 
+      // the host dispatcher has no TT slots, so its requests go nowhere
+      /* verilator lint_off UNUSEDSIGNAL */
       logic         slot_req_valid_port;
       hg_slot_req_t slot_req_port;
+      /* verilator lint_on UNUSEDSIGNAL */
       logic         slot_rsp_valid_port;
       hg_slot_rsp_t slot_rsp_port;
 
