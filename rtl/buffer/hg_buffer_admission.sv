@@ -1,0 +1,189 @@
+module hg_buffer_admission
+  import hg_pkg::*;
+#(
+    parameter int unsigned CELLS = HG_CELLS
+) (
+    input logic clk_i,
+    // disable iff in the assertions samples the reset as a plain signal
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    input hg_share_cfg_t [HG_PORTS-1:0][HG_CLASSES-1:0] share_i,
+    input logic          [ HG_CELL_W:0]                 lost_cells_i,
+
+    input  logic      request_i,
+    input  hg_port_t  request_port_i,
+    input  hg_class_e request_class_i,
+    output logic      grant_o,
+
+    input logic           return_valid_i,
+    input hg_port_t       return_port_i,
+    input hg_class_e      return_class_i,
+    input hg_cell_count_t return_cells_i
+);
+
+  `include "hg_assert.svh"
+
+  localparam int unsigned COUNT_W = HG_CELL_W + 1;
+  localparam int unsigned SUM_W = COUNT_W + 8;
+  localparam int unsigned ENTRIES = HG_PORTS * HG_CLASSES;
+  localparam int unsigned GROUPS = (ENTRIES + 2) / 3;
+  localparam int unsigned PORT_GROUPS = (GROUPS + 2) / 3;
+
+  typedef logic [COUNT_W-1:0] count_t;
+  typedef logic [SUM_W-1:0] sum_t;
+
+  // cells charged to the reserved share and to the shared pool, kept apart so
+  // that a change of configuration never makes a return go negative
+  count_t [   HG_PORTS-1:0][HG_CLASSES-1:0] reserved_used_q;
+  count_t [   HG_PORTS-1:0][HG_CLASSES-1:0] shared_used_q;
+  count_t                                   shared_total_q;
+  count_t                                   shared_size_q;
+
+  // reservation total, a registered tree of three-input adds
+  sum_t   [     GROUPS-1:0]                 group_sum_q;
+  sum_t   [PORT_GROUPS-1:0]                 port_group_sum_q;
+  sum_t                                     reserved_total_q;
+
+  sum_t   [     GROUPS-1:0]                 group_sum_d;
+  sum_t   [PORT_GROUPS-1:0]                 port_group_sum_d;
+  sum_t                                     reserved_total_d;
+
+  always_comb begin
+    for (int unsigned group = 0; group < GROUPS; group++) begin
+      group_sum_d[group] = '0;
+      for (int unsigned member = 0; member < 3; member++) begin
+        if (group * 3 + member < ENTRIES) begin
+          group_sum_d[group] += sum_t'(share_i[(group*3+member)/HG_CLASSES][(group*3+member)%HG_CLASSES].reserved);
+        end
+      end
+    end
+
+    for (int unsigned port_group = 0; port_group < PORT_GROUPS; port_group++) begin
+      port_group_sum_d[port_group] = '0;
+      for (int unsigned member = 0; member < 3; member++) begin
+        if (port_group * 3 + member < GROUPS) begin
+          port_group_sum_d[port_group] += group_sum_q[port_group*3+member];
+        end
+      end
+    end
+
+    reserved_total_d = '0;
+    for (int unsigned port_group = 0; port_group < PORT_GROUPS; port_group++) begin
+      reserved_total_d += port_group_sum_q[port_group];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      group_sum_q      <= '0;
+      port_group_sum_q <= '0;
+      reserved_total_q <= '0;
+      shared_size_q    <= '0;
+    end else begin
+      group_sum_q      <= group_sum_d;
+      port_group_sum_q <= port_group_sum_d;
+      reserved_total_q <= reserved_total_d;
+      if (sum_t'(CELLS) > reserved_total_q + sum_t'(lost_cells_i)) begin
+        shared_size_q <= count_t'(sum_t'(CELLS) - reserved_total_q - sum_t'(lost_cells_i));
+      end else begin
+        shared_size_q <= '0;
+      end
+    end
+  end
+
+  // grant
+  count_t        request_reserved_used;
+  count_t        request_shared_used;
+  hg_share_cfg_t request_share;
+  logic          reserved_ok;
+  logic          shared_ok;
+  logic          charge_reserved;
+  logic          charge_shared;
+
+  assign request_reserved_used = reserved_used_q[request_port_i][request_class_i];
+  assign request_shared_used = shared_used_q[request_port_i][request_class_i];
+  assign request_share = share_i[request_port_i][request_class_i];
+
+  assign reserved_ok = request_reserved_used < count_t'(request_share.reserved);
+  assign shared_ok   = (request_shared_used < count_t'(request_share.threshold))
+                    && (shared_total_q < shared_size_q);
+
+  assign grant_o = request_i && (reserved_ok || shared_ok);
+  assign charge_reserved = request_i && reserved_ok;
+  assign charge_shared = request_i && !reserved_ok && shared_ok;
+
+  // return, taken from the shared charge first
+  logic      return_q;
+  hg_port_t  return_port_q;
+  hg_class_e return_class_q;
+  count_t    return_cells_q;
+  count_t    return_shared_used;
+  count_t    return_from_shared;
+  count_t    return_from_reserved;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      return_q       <= 1'b0;
+      return_port_q  <= '0;
+      return_class_q <= HG_TC_BE0;
+      return_cells_q <= '0;
+    end else begin
+      return_q       <= return_valid_i;
+      return_port_q  <= return_port_i;
+      return_class_q <= return_class_i;
+      return_cells_q <= count_t'(return_cells_i);
+    end
+  end
+
+  assign return_shared_used = shared_used_q[return_port_q][return_class_q];
+  assign return_from_shared   = (return_cells_q < return_shared_used) ? return_cells_q
+                                                                       : return_shared_used;
+  assign return_from_reserved = return_cells_q - return_from_shared;
+
+  // counters
+  count_t [HG_PORTS-1:0][HG_CLASSES-1:0] reserved_used_d;
+  count_t [HG_PORTS-1:0][HG_CLASSES-1:0] shared_used_d;
+
+  always_comb begin
+    for (int unsigned port = 0; port < HG_PORTS; port++) begin
+      for (int unsigned tclass = 0; tclass < HG_CLASSES; tclass++) begin
+        logic requested;
+        logic returned;
+        requested = request_port_i == hg_port_t'(port) && request_class_i == hg_class_e'(tclass);
+        returned  = return_q && return_port_q == hg_port_t'(port)
+                 && return_class_q == hg_class_e'(tclass);
+        reserved_used_d[port][tclass] = reserved_used_q[port][tclass];
+        shared_used_d[port][tclass] = shared_used_q[port][tclass];
+        if (requested && charge_reserved) reserved_used_d[port][tclass] += 1'b1;
+        if (requested && charge_shared) shared_used_d[port][tclass] += 1'b1;
+        if (returned) begin
+          reserved_used_d[port][tclass] -= return_from_reserved;
+          shared_used_d[port][tclass] -= return_from_shared;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reserved_used_q <= '0;
+      shared_used_q   <= '0;
+      shared_total_q  <= '0;
+    end else begin
+      reserved_used_q <= reserved_used_d;
+      shared_used_q <= shared_used_d;
+      shared_total_q  <= shared_total_q + count_t'(charge_shared)
+                       - (return_q ? return_from_shared : count_t'(0));
+    end
+  end
+
+  `HG_ASSERT(a_request_class_legal, clk_i, rst_ni,
+             !request_i || (request_class_i <= HG_TC_TT && 32'(request_port_i) < HG_PORTS))
+  `HG_ASSERT(
+      a_return_covered, clk_i, rst_ni,
+      !return_q || return_cells_q <= return_shared_used + reserved_used_q[return_port_q][return_class_q])
+  `HG_ASSERT(a_shared_total_bounded, clk_i, rst_ni, shared_total_q <= count_t'(CELLS))
+
+endmodule
