@@ -74,6 +74,15 @@ module hg_async_fifo #(
       .active_o    (rd_active)
   );
 
+  // The side resets are flops of the link, so from a random initial state
+  // they may read high until the first clock edge applies the domain reset.
+  // Checks are also held off by the domain reset itself to avoid that edge.
+  logic wr_check_n;
+  logic rd_check_n;
+
+  assign wr_check_n = rst_wr_ni && wr_side_rst_n;
+  assign rd_check_n = rst_rd_ni && rd_side_rst_n;
+
   // storage, with the mark bit on top when marks are counted
   localparam int unsigned STORE_W = MARK_COUNT ? WIDTH + 1 : WIDTH;
 
@@ -219,7 +228,7 @@ module hg_async_fifo #(
 
     assign rd_marks_o = rd_active ? from_gray(mark_gray_seen) - taken_q : '0;
 
-    `HG_ASSERT(a_mark_gray_one_bit, clk_wr_i, wr_side_rst_n, $countones(
+    `HG_ASSERT(a_mark_gray_one_bit, clk_wr_i, wr_check_n, $countones(
                mark_gray_q ^ $past(mark_gray_q)) <= 1)
   end else begin : g_no_marks
     logic unused_mark;
@@ -230,15 +239,15 @@ module hg_async_fifo #(
   end
 
   // checks
-  `HG_INVARIANT(a_no_push_when_full, clk_wr_i, wr_side_rst_n, !(push && full))
-  `HG_INVARIANT(a_no_load_when_empty, clk_rd_i, rd_side_rst_n, !(load && stored_empty))
-  `HG_INVARIANT(a_no_pop_when_empty, clk_rd_i, rd_side_rst_n, !(pop && !out_valid_q))
-  `HG_ASSERT(a_wr_gray_one_bit, clk_wr_i, wr_side_rst_n, $countones(wr_gray_q ^ $past(wr_gray_q))
+  `HG_INVARIANT(a_no_push_when_full, clk_wr_i, wr_check_n, !(push && full))
+  `HG_INVARIANT(a_no_load_when_empty, clk_rd_i, rd_check_n, !(load && stored_empty))
+  `HG_INVARIANT(a_no_pop_when_empty, clk_rd_i, rd_check_n, !(pop && !out_valid_q))
+  `HG_ASSERT(a_wr_gray_one_bit, clk_wr_i, wr_check_n, $countones(wr_gray_q ^ $past(wr_gray_q))
              <= 1)
-  `HG_ASSERT(a_rd_gray_one_bit, clk_rd_i, rd_side_rst_n, $countones(rd_gray_q ^ $past(rd_gray_q))
+  `HG_ASSERT(a_rd_gray_one_bit, clk_rd_i, rd_check_n, $countones(rd_gray_q ^ $past(rd_gray_q))
              <= 1)
-  `HG_ASSERT(a_level_bounded, clk_rd_i, rd_side_rst_n, !rd_active || 32'(stored_level) <= DEPTH)
-  `HG_ASSERT(a_wr_hold_data, clk_wr_i, wr_side_rst_n,
+  `HG_ASSERT(a_level_bounded, clk_rd_i, rd_check_n, !rd_active || 32'(stored_level) <= DEPTH)
+  `HG_ASSERT(a_wr_hold_data, clk_wr_i, wr_check_n,
              wr_valid_i && !wr_ready_o && wr_active |=> !wr_active || wr_valid_i)
 
   if (DEPTH < 4 || (1 << ADDR_W) != DEPTH) begin : g_bad_depth
