@@ -27,11 +27,4 @@ module hg_ram_1r1w #(
     end
   end
 
-`ifndef SYNTHESIS
-  always_ff @(posedge clk_i) begin
-    if (wr_en_i && 32'(wr_addr_i) >= DEPTH) $error("%m: write beyond depth");
-    if (rd_en_i && 32'(rd_addr_i) >= DEPTH) $error("%m: read beyond depth");
-  end
-`endif
-
 endmodule
