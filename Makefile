@@ -1,0 +1,54 @@
+HG_ROOT := $(CURDIR)
+export HG_ROOT
+export TMPDIR := /tmp
+
+BUILD := $(HG_ROOT)/build
+TOP_F := rtl/hg_top.f
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+SBY ?= sby
+
+.PHONY: all ci lint elab test test-unit formal mutants mutant-build mutant-run clean
+
+all: lint elab test
+
+ci: lint elab test mutants
+
+# lint: Verilator -Wall and slang on the shipped build
+lint:
+	$(VERILATOR) --lint-only -Wall -f $(TOP_F) --top-module hg_top
+	$(SLANG) -f $(TOP_F) --top hg_top -Weverything -Wno-unused-but-set-variable -q
+
+# elab: Yosys reads the whole design and rejects latches, loops and bad nets
+elab:
+	mkdir -p $(BUILD)/elab
+	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -c scripts/elab.tcl
+
+test: test-unit test-top
+
+test-unit:
+	$(MAKE) -C dv/unit/buffer
+	$(MAKE) -C dv/unit/classifier
+
+formal:
+	mkdir -p $(BUILD)/formal
+	$(SBY) -f formal/buffer/hg_buffer.sby -d $(BUILD)/formal/buffer
+	$(SBY) -f formal/classifier/hg_cuckoo.sby -d $(BUILD)/formal/classifier
+
+mutants:
+	python3 scripts/mutants.py run --table dv/mutants/mutants.tsv
+
+# mutant hooks, run inside a copy of the tree: TEST is a top-level test name
+# or unit-<name> for a unit testbench under dv/unit/<name>
+mutant-build:
+	$(if $(filter unit-%,$(TEST)),$(MAKE) -C dv/unit/$(TEST:unit-%=%) build,$(MAKE) test-build)
+
+mutant-run:
+	$(if $(filter unit-%,$(TEST)),$(MAKE) -C dv/unit/$(TEST:unit-%=%) run,$(MAKE) test-$(TEST))
+
+clean:
+	rm -rf $(BUILD)
+
+include dv/tests.mk

@@ -1,0 +1,176 @@
+Design review
+=============
+
+The microarchitecture was reviewed before any RTL was written, by reviewers who
+worked concrete cases through the plan. A second review of the plan added the
+cases marked R2. Every finding that held is listed below with the fix taken
+and the test or run that covers it. Where the part is not built yet, the rule
+is in the specification and the case is in the test plan.
+
+Severity is high for a lost, duplicated, late or corrupted frame or a hang,
+and medium for a budget or a target that could not be met as planned.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-01
+     - The guard check used the projected end of the committed frame but not
+       the current time plus the fetch latency. An idle port at 300 ns before a
+       TT entry started a 1,518-byte BE frame that overlapped the slot by
+       about 1 us.
+     - high
+     - A frame's projected start is the later of the committed end plus the
+       largest gap and now plus the fetch latency. The fetch latency is
+       bounded because every shared RAM port is arbitrated round-robin.
+     - Dispatcher assertion ``a_start_after_lead``, egress assertion
+       ``a_fetch_latency``. TT guard test and overlap proof: not built yet.
+   * - DR-02
+     - A TT window closing after its dispatch offset let a frame miss its
+       slot and leave one cycle late.
+     - high
+     - The validator requires the entry outside the window plus frame time,
+       admission latency and lead. Each frame carries a target cycle, and
+       older frames are dropped as late.
+     - Slot pipeline (target cycle and late flag) built. Validator test: not
+       built yet.
+   * - DR-03
+     - A splice onto a free list with a pop in flight put the popped cell
+       back on the list and leaked the spliced chain.
+     - high
+     - A splice never goes to a list with a pop in flight, and pops of a list
+       wait until a splice's write is visible.
+     - ``make formal`` (buffer conservation), unit test ``unit-buffer``.
+   * - DR-04
+     - A cuckoo walk that revisited a bucket planned moves that overwrote a
+       key it had already relocated.
+     - high
+     - A walk that revisits a bucket is abandoned and retried on a new
+       random path, then refused without change.
+     - ``make formal`` (cuckoo), unit test ``unit-classifier``.
+   * - DR-05
+     - The dispatcher lacked the sync flag and TT frame length, so a sync
+       frame had no launch tag and the guard after a TT frame was undefined.
+     - high
+     - Queue links and slot entries carry length and sync flag.
+     - Queue heads and slot entries carry both. Top-level sync residence
+       test: not built yet.
+   * - DR-06
+     - A commit refused for loss of sync after its commit point left ports
+       on different tables.
+     - high
+     - The commit point is the point of no return.
+     - Not built yet (reconfiguration).
+   * - DR-07
+     - The validator did not check the old table's last entry against the
+       new table's first entry across the activation boundary.
+     - high
+     - The validator checks that pair.
+     - Not built yet (reconfiguration).
+   * - DR-08
+     - A time step while sync frames were queued added the step to their
+       residence time.
+     - high
+     - Residence time uses continuous time.
+     - Continuous time is kept by the time base. Sync correction test: not
+       built yet.
+   * - DR-09
+     - Resetting one side of a gray-pointer FIFO let the other side read
+       stale words and close a cut frame as good.
+     - high
+     - Each FIFO side holds itself in reset until it has seen the other
+       side's reset and release, so both pointers restart together.
+     - Top-level tests ``reset_core``, ``reset_tx``, ``reset_rx``.
+   * - DR-10
+     - A double-bit error in one copy of a cell link ended a free list
+       although the other copy was good.
+     - high
+     - The bad copy is repaired from the good one. Cells are lost only when
+       both fail, and the accounting is reduced.
+     - Unit test ``unit-buffer`` (errors injected in each copy).
+   * - DR-11
+     - A sync frame's launch tag at now plus the lead was outside the guard
+       check.
+     - high
+     - Sync frames are tagged at their projected start.
+     - Dispatcher assertion ``a_launch_sync_only`` and the projection. TT
+       guard test: not built yet.
+   * - DR-12
+     - The descriptor RAM was read three times per frame, the reference
+       counts had two writers, and slot RAMs needed two reads and writes per
+       cycle.
+     - high
+     - Egress ports are the only descriptor readers, the release pipeline
+       is the only reference-count writer, and slot operations share one
+       read-modify-write pipeline per port.
+     - Unit test ``unit-buffer`` (same-cycle write, read and release on one
+       handle), ``make formal`` (reference counts).
+   * - DR-13
+     - The frame budget left out the host port and the counters needed two
+       updates per cycle in one RAM.
+     - medium
+     - Host frames are padded to 60 bytes and counters are split over three
+       RAMs.
+     - Top-level test ``host_min_size``.
+   * - DR-14
+     - With a random destination per frame every egress at full load is a
+       random walk that overflows any buffer.
+     - medium
+     - The throughput test uses port permutations with receive clocks not
+       faster than the transmit clock.
+     - Top-level tests ``throughput_random``, ``throughput_mix``.
+   * - DR-15
+     - The RC policer's recurrence on 64-bit times did not fit the clock.
+     - medium
+     - RC policing runs on 32-bit wrapping times with an interlock.
+     - ``make synth-unit UNIT=hg_policer``, top-level test ``rc_policing``.
+   * - R2-1
+     - A free list that ran low could never be refilled, because splices were
+       barred from lists under the pop latency, so exhaustion ended in a hang.
+     - high
+     - A splice may go to any list with no pop in flight, including an empty
+       one, whose head and tail registers are loaded directly.
+     - Unit test ``unit-buffer`` (exhaustion and recovery), top-level test
+       ``buffer_exhaustion``.
+   * - R2-2
+     - Two TT frames of one stream could target the first cycle of a new
+       schedule, which has one entry for them.
+     - high
+     - The validator must refuse a set in which the last old-epoch frame of
+       a stream present in both banks has no entry of its own after
+       activation.
+     - Not built yet (reconfiguration). Rule in the test plan.
+   * - R2-3
+     - The RC policer dropped every frame of a stream that had been idle for
+       more than 2.1 s, because the wrapping compare misread the gap.
+     - high
+     - An idle bit per stream, set at initialization and by a background
+       sweep long before the wrap. Policing uses continuous time, so a step
+       cannot misorder the compare.
+     - Unit test ``unit-policer`` (3 s idle, steps and time sets).
+   * - R2-4
+     - A lower-class frame longer than every TT gap blocked its queue for
+       good.
+     - high
+     - The validator records each port's largest usable gap per bank, and
+       the dispatcher drops and counts a head frame that cannot fit in it.
+     - Not built yet (TT dispatch). Rule in the test plan.
+   * - R2-5
+     - A faulty sync master sending several frames per integration cycle
+       defeated the fault-tolerant average.
+     - high
+     - One reading per master per integration cycle, only from the port and
+       stream configured for that master.
+     - Not built yet (synchronization). Rule in the test plan.
+   * - R2-6
+     - The guard check left out the gap before the TT frame, which could then
+       start more than 6.4 ns late.
+     - high
+     - A lower-class frame is committed only if its projected start, wire
+       time, largest gap and launch error end by the next entry.
+     - Not built yet (TT dispatch). Rule in the test plan.

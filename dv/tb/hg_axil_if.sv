@@ -1,0 +1,23 @@
+interface hg_axil_if (
+    input logic clk
+);
+  timeunit 1ps; timeprecision 1fs;
+
+  logic [15:0] awaddr;
+  logic        awvalid;
+  logic        awready;
+  logic [31:0] wdata;
+  logic [ 3:0] wstrb;
+  logic        wvalid;
+  logic        wready;
+  logic [ 1:0] bresp;
+  logic        bvalid;
+  logic        bready;
+  logic [15:0] araddr;
+  logic        arvalid;
+  logic        arready;
+  logic [31:0] rdata;
+  logic [ 1:0] rresp;
+  logic        rvalid;
+  logic        rready;
+endinterface

@@ -1,0 +1,278 @@
+typedef enum int {
+  AddressWithData,
+  AddressBeforeData,
+  DataBeforeAddress
+} hg_axil_order_e;
+
+class hg_axil_bfm;
+  virtual hg_axil_if vif;
+  int unsigned       timeout_cycles     = 20000;
+  realtime           last_address_time;
+  hg_axil_order_e    next_order         = AddressWithData;
+  bit                rotate_order       = 1'b1;
+
+  function new(virtual hg_axil_if bus);
+    vif = bus;
+  endfunction
+
+  task reset_signals();
+    vif.awvalid = 1'b0;
+    vif.wvalid  = 1'b0;
+    vif.bready  = 1'b0;
+    vif.arvalid = 1'b0;
+    vif.rready  = 1'b0;
+    vif.awaddr  = '0;
+    vif.wdata   = '0;
+    vif.wstrb   = '0;
+    vif.araddr  = '0;
+  endtask
+
+  task write_order(bit [15:0] address, bit [31:0] data, hg_axil_order_e order,
+                   output bit [1:0] resp);
+    bit address_done = 1'b0;
+    bit data_done = 1'b0;
+    int unsigned waited = 0;
+
+    @(negedge vif.clk);
+    vif.awaddr  = address;
+    vif.wdata   = data;
+    vif.wstrb   = 4'hf;
+    vif.awvalid = order != DataBeforeAddress;
+    vif.wvalid  = order != AddressBeforeData;
+    while (!(address_done && data_done)) begin
+      bit address_fire;
+      bit data_fire;
+      #1;
+      address_fire = vif.awvalid && vif.awready;
+      data_fire = vif.wvalid && vif.wready;
+      @(negedge vif.clk);
+      if (address_fire) begin
+        address_done = 1'b1;
+        vif.awvalid  = 1'b0;
+      end
+      if (data_fire) begin
+        data_done  = 1'b1;
+        vif.wvalid = 1'b0;
+      end
+      if (address_done && !data_done && !vif.wvalid) vif.wvalid = 1'b1;
+      if (data_done && !address_done && !vif.awvalid) vif.awvalid = 1'b1;
+      if (++waited > timeout_cycles) begin
+        tb_error($sformatf("axi-lite write 0x%04x: no address or data ready", address));
+        reset_signals();
+        resp = 2'b11;
+        return;
+      end
+    end
+    vif.bready = 1'b1;
+    waited = 0;
+    forever begin
+      bit response_fire;
+      #1;
+      response_fire = vif.bvalid;
+      resp = vif.bresp;
+      @(negedge vif.clk);
+      if (response_fire) break;
+      if (++waited > timeout_cycles) begin
+        tb_error($sformatf("axi-lite write 0x%04x: no response", address));
+        resp = 2'b11;
+        break;
+      end
+    end
+    vif.bready = 1'b0;
+  endtask
+
+  task write(bit [15:0] address, bit [31:0] data);
+    bit [1:0] resp;
+    write_order(address, data, next_order, resp);
+    if (rotate_order) next_order = hg_axil_order_e'((int'(next_order) + 1) % 3);
+    if (resp != 2'b00)
+      tb_error($sformatf("axi-lite write 0x%04x = 0x%08x: response %0d", address, data, resp));
+  endtask
+
+  task read_resp(bit [15:0] address, output bit [31:0] data, output bit [1:0] resp);
+    int unsigned waited = 0;
+    @(negedge vif.clk);
+    vif.araddr  = address;
+    vif.arvalid = 1'b1;
+    forever begin
+      bit address_fire;
+      realtime edge_before = $realtime;
+      #1;
+      address_fire = vif.arready;
+      @(negedge vif.clk);
+      if (address_fire) begin
+        last_address_time = (edge_before + $realtime) / 2.0;
+        break;
+      end
+      if (++waited > timeout_cycles) begin
+        tb_error($sformatf("axi-lite read 0x%04x: no address ready", address));
+        vif.arvalid = 1'b0;
+        resp = 2'b11;
+        data = '0;
+        return;
+      end
+    end
+    vif.arvalid = 1'b0;
+    vif.rready = 1'b1;
+    waited = 0;
+    forever begin
+      bit data_fire;
+      #1;
+      data_fire = vif.rvalid;
+      data = vif.rdata;
+      resp = vif.rresp;
+      @(negedge vif.clk);
+      if (data_fire) break;
+      if (++waited > timeout_cycles) begin
+        tb_error($sformatf("axi-lite read 0x%04x: no data", address));
+        resp = 2'b11;
+        break;
+      end
+    end
+    vif.rready = 1'b0;
+  endtask
+
+  task read(bit [15:0] address, output bit [31:0] data);
+    bit [1:0] resp;
+    read_resp(address, data, resp);
+    if (resp != 2'b00) tb_error($sformatf("axi-lite read 0x%04x: response %0d", address, resp));
+  endtask
+endclass
+
+class hg_axis_driver;
+  virtual hg_axis_if vif;
+  hg_frame           pending      [$];
+  hg_frame_sink      sink;
+  int unsigned       idle_percent;
+  int unsigned       frames_sent;
+  bit                busy;
+
+  function new(virtual hg_axis_if bus);
+    vif = bus;
+  endfunction
+
+  function void send(hg_frame frame);
+    pending.push_back(frame);
+  endfunction
+
+  task run();
+    vif.tvalid = 1'b0;
+    vif.tlast  = 1'b0;
+    vif.tkeep  = '0;
+    vif.tdata  = '0;
+    vif.tuser  = '0;
+    forever begin
+      hg_frame frame;
+      int unsigned beats;
+      // poll every few cycles while idle, the frame loop below runs every cycle
+      @(negedge vif.clk);
+      if (pending.size() == 0) begin
+        repeat (3) @(negedge vif.clk);
+        continue;
+      end
+      frame = pending.pop_front();
+      busy  = 1'b1;
+      beats = (frame.data.size() + 7) / 8;
+      for (int unsigned beat = 0; beat < beats; beat++) begin
+        while (idle_percent != 0 && $urandom_range(
+            99
+        ) < idle_percent) begin
+          vif.tvalid = 1'b0;
+          @(negedge vif.clk);
+        end
+        for (int lane = 0; lane < 8; lane++) begin
+          int unsigned index = beat * 8 + lane;
+          vif.tkeep[lane] = index < frame.data.size();
+          vif.tdata[8*lane+:8] = index < frame.data.size() ? frame.data[index] : 8'h00;
+        end
+        vif.tlast  = beat == beats - 1;
+        vif.tuser  = {16'h0000, frame.host_bad && beat == beats - 1};
+        vif.tvalid = 1'b1;
+        forever begin
+          bit fire;
+          #1;
+          fire = vif.tready;
+          if (fire && beat == 0) begin
+            frame.start_time = $realtime;
+            if (sink != null) sink.ingress_started(frame, 8);
+          end
+          @(negedge vif.clk);
+          if (fire) break;
+        end
+      end
+      vif.tvalid = 1'b0;
+      vif.tlast  = 1'b0;
+      frames_sent++;
+      busy = 1'b0;
+    end
+  endtask
+
+  function bit idle();
+    return pending.size() == 0 && !busy;
+  endfunction
+endclass
+
+class hg_axis_monitor;
+  virtual hg_axis_if vif;
+  hg_frame_sink      sink;
+  hg_frame           captured        [$];
+  hg_pcap_writer     pcap;
+  int unsigned       ready_percent        = 100;
+  int unsigned       frames;
+  int unsigned       protocol_errors;
+
+  function new(virtual hg_axis_if bus);
+    vif = bus;
+  endfunction
+
+  task run();
+    hg_bytes_t        bytes;
+    bit        [16:0] first_user;
+    bit               in_frame;
+    realtime          start_time;
+    vif.tready = 1'b0;
+    forever begin
+      // valid never waits for ready, so it can be sampled at the falling edge
+      if (!vif.tvalid) @(posedge vif.tvalid);
+      @(negedge vif.clk);
+      vif.tready = ready_percent >= 100 || $urandom_range(99) < ready_percent;
+      if (vif.tvalid && vif.tready) begin
+        bit gap = 1'b0;
+        if (!in_frame) begin
+          first_user = vif.tuser;
+          start_time = $realtime;
+          in_frame   = 1'b1;
+        end else if (vif.tuser[15:0] != first_user[15:0]) begin
+          protocol_errors++;
+          tb_error("host output tuser changed inside a frame");
+        end
+        for (int lane = 0; lane < 8; lane++) begin
+          if (vif.tkeep[lane]) begin
+            if (gap) begin
+              protocol_errors++;
+              tb_error("host output tkeep not contiguous");
+            end
+            bytes.push_back(vif.tdata[8*lane+:8]);
+          end else gap = 1'b1;
+        end
+        if (gap && !vif.tlast) begin
+          protocol_errors++;
+          tb_error("host output bytes missing edge_before tlast");
+        end
+        if (vif.tlast) begin
+          hg_frame frame = new(bytes);
+          frame.egress = 8;
+          frame.ingress = int'(vif.tuser[15:12]);
+          frame.stream = int'(vif.tuser[11:0]);
+          frame.error_char = vif.tuser[16];
+          frame.start_time = start_time;
+          if (pcap != null) pcap.write(frame);
+          if (sink != null) sink.egress_captured(frame);
+          frames++;
+          bytes.delete();
+          in_frame = 1'b0;
+        end
+      end
+    end
+  endtask
+endclass

@@ -1,0 +1,13 @@
+interface hg_tb_ctrl_if (
+    input logic clk_core,
+    input logic clk_tx
+);
+  timeunit 1ps; timeprecision 1fs;
+
+  realtime core_period;
+  logic    rst_core_n;
+  logic    rst_tx_n;
+  longint  core_cycles;
+  longint  tx_cycles;
+  logic    irq;
+endinterface

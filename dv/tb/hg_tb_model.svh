@@ -1,0 +1,373 @@
+class hg_expect;
+  hg_frame          frame;
+  int               ingress;
+  int               length;
+  bit        [15:0] allowed;
+  int               stream              = -1;
+  int               queue;
+  bit        [ 8:0] mask;
+  hg_bytes_t        out_bytes;
+  bit        [ 8:0] delivered;
+  bit        [ 8:0] aborted;
+  bit               abort_allowed;
+  bit               reset_drop_allowed;
+  int               final_reason        = -1;
+  real              arrival_ns;
+
+  function bit droppable();
+    return (allowed & ~16'(1 << ReasonForwarded)) != 0;
+  endfunction
+
+  function int drop_reason();
+    for (int reason = 1; reason < 16; reason++) if (allowed[reason]) return reason;
+    return -1;
+  endfunction
+endclass
+
+class hg_model;
+  // configuration mirror
+  int unsigned           keys[bit                         [59:0]];
+  hg_stream_rec_t        streams              [       2]          [ Streams];
+  int                    active_bank;
+  int unsigned           default_vid          [AllPorts];
+  int unsigned           be_rate              [       2]          [AllPorts];
+  bit                    be_enable            [       2]          [AllPorts];
+  int unsigned           be_burst             [       2]          [AllPorts];
+
+  // dynamic state
+  real                   bucket               [AllPorts];
+  real                   bucket_ns            [AllPorts];
+  bit                    rc_busy              [ Streams];
+  bit             [31:0] rc_next              [ Streams];
+
+  // time
+  realtime               time_origin;
+  real                   ns_origin;
+  real                   ns_per_cycle                                         = 1.7391304347826086;
+  realtime               core_period                                          = 1739.1304347826087;
+
+  // test controls
+  bit                    buffer_may_drop;
+  bit                    abort_allowed;
+  bit                    reset_drop_allowed;
+  real                   admission_latency_ns                                 = 120.0;
+  real                   policer_margin_ns                                    = 60.0;
+  bit                    quiet;
+
+  hg_expect              expects              [       $];
+  hg_expect              lists[int]                               [       $];
+  int unsigned           unexpected;
+  int unsigned           checked;
+
+  hg_counter_t           ingress_count        [AllPorts]          [      16];
+  bit                    ingress_bytes_unknown[AllPorts]          [      16];
+  hg_counter_t           egress_count         [AllPorts]          [       8];
+  hg_counter_t           stream_count[int];
+
+  function new();
+    foreach (default_vid[p]) default_vid[p] = 1;
+    for (int bank = 0; bank < 2; bank++) begin
+      foreach (be_burst[bank][p]) be_burst[bank][p] = 16384;
+    end
+    reset_state();
+  endfunction
+
+  function void reset_state();
+    foreach (bucket[p]) begin
+      bucket[p] = 16384.0;
+      bucket_ns[p] = 0.0;
+    end
+    foreach (rc_busy[s]) rc_busy[s] = 1'b0;
+  endfunction
+
+  function void reset_config();
+    keys.delete();
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int s = 0; s < Streams; s++) streams[bank][s] = '{default: 0};
+      foreach (be_burst[bank][p]) begin
+        be_burst[bank][p]  = 16384;
+        be_rate[bank][p]   = 0;
+        be_enable[bank][p] = 1'b0;
+      end
+    end
+    foreach (default_vid[p]) default_vid[p] = 1;
+    active_bank = 0;
+    reset_state();
+  endfunction
+
+  function real ns_at(realtime t);
+    return ns_origin + (t - time_origin) / core_period * ns_per_cycle;
+  endfunction
+
+  static function bit [59:0] make_key(bit [47:0] mac, bit [11:0] vid);
+    return {mac, vid};
+  endfunction
+
+  function void header_key(const ref hg_bytes_t data, input int ingress, output bit [47:0] mac,
+                           output bit [11:0] vid, output bit outer_tag);
+    bit [15:0] tpid;
+    mac = '0;
+    for (int i = 0; i < 6; i++) mac[8*i+:8] = data[i];
+    vid = 12'(default_vid[ingress]);
+    outer_tag = 1'b0;
+    if (data.size() >= 16) begin
+      tpid = {data[12], data[13]};
+      if (tpid == 16'h8100 || tpid == 16'h88a8) begin
+        bit [11:0] tag_vid = {data[14][3:0], data[15]};
+        outer_tag = 1'b1;
+        if (tag_vid != 0) vid = tag_vid;
+      end
+    end
+  endfunction
+
+  function int list_key(int egress, int ingress, int queue);
+    return egress * 256 + ingress * 16 + queue;
+  endfunction
+
+  function void refill(int port, real now_ns);
+    int bank = active_bank;
+    if (!be_enable[bank][port]) bucket[port] = real'(be_burst[bank][port]);
+    else begin
+      bucket[port] += (now_ns - bucket_ns[port]) / ns_per_cycle * real'(be_rate[bank][port]) / 65536.0;
+      if (bucket[port] > real'(be_burst[bank][port])) bucket[port] = real'(be_burst[bank][port]);
+    end
+    bucket_ns[port] = now_ns;
+  endfunction
+
+  // the host port pads, xgmii frames carry their receive status
+  function hg_expect predict(hg_frame frame, int ingress);
+    hg_expect outcome = new();
+    hg_bytes_t data = frame.data;
+    int status = ReasonForwarded;
+    bit [47:0] mac;
+    bit [11:0] vid;
+    bit outer_tag;
+    bit [59:0] key;
+    hg_stream_rec_t record;
+    real end_ns;
+
+    outcome.frame = frame;
+    outcome.ingress = ingress;
+    outcome.arrival_ns = ns_at(frame.start_time);
+    if (ingress == HostPort) begin
+      while (data.size() < 60) data.push_back(8'h00);
+      if (frame.host_bad) status = ReasonCode;
+      end_ns = outcome.arrival_ns + data.size() / 8 * ns_per_cycle;
+    end else begin
+      if (frame.bad_preamble || frame.before_ready) status = ReasonRxDropped;
+      else if (frame.code_error_at >= 0) status = ReasonCode;
+      else if (data.size() + 4 > 9216) status = ReasonOversize;
+      else if (data.size() < 60) status = ReasonRunt;
+      else if (frame.bad_fcs) status = ReasonFcs;
+      if (data.size() > 9212) data = data[0:9211];
+      end_ns = outcome.arrival_ns + (data.size() + 12) * 0.8;
+    end
+    outcome.length = status == ReasonRxDropped ? 0 : data.size();
+    outcome.out_bytes = data;
+    outcome.allowed = 16'(1 << status) | frame.allow_extra;
+    expects.push_back(outcome);
+    if (status == ReasonRxDropped) return outcome;
+
+    header_key(data, ingress, mac, vid, outer_tag);
+    key = make_key(mac, vid);
+    if (data.size() < 6 || !keys.exists(key)) begin
+      if (status == ReasonForwarded) outcome.allowed = 16'(1 << ReasonMiss) | frame.allow_extra;
+      return outcome;
+    end
+    outcome.stream = int'(keys[key]);
+    if (status != ReasonForwarded) return outcome;
+
+    record = streams[active_bank][outcome.stream];
+    outcome.queue = record.class_code % 8;
+    if (!record.valid || record.port_mask == 0 || (record.class_code == ClassTt && record.port_mask[HostPort])) begin
+      outcome.allowed = 16'(1 << ReasonStreamInvalid) | frame.allow_extra;
+      return outcome;
+    end
+
+    if (record.class_code == ClassTt) begin
+      if (data.size() + 4 > record.max_len) begin
+        outcome.allowed = 16'(1 << ReasonTtLength) | frame.allow_extra;
+        return outcome;
+      end
+    end else if (record.class_code >= ClassRc0) begin
+      bit [31:0] arrival = 32'(longint'(outcome.arrival_ns));
+      int slack = int'(arrival - (rc_next[outcome.stream] - record.rc_jitter));
+      bit near = real'(slack) > -policer_margin_ns && real'(slack) < policer_margin_ns;
+      if (rc_busy[outcome.stream] && slack < 0) begin
+        outcome.allowed |= 16'(1 << ReasonRcPoliced);
+        if (!near && !frame.allow_extra[ReasonForwarded]) begin
+          outcome.allowed = 16'(1 << ReasonRcPoliced) | frame.allow_extra;
+          return outcome;
+        end
+      end else begin
+        if (rc_busy[outcome.stream] && near) outcome.allowed |= 16'(1 << ReasonRcPoliced);
+        if (rc_busy[outcome.stream] && int'(rc_next[outcome.stream] - arrival) > 0)
+          rc_next[outcome.stream] = rc_next[outcome.stream] + record.rc_interval;
+        else rc_next[outcome.stream] = arrival + record.rc_interval;
+        rc_busy[outcome.stream] = 1'b1;
+      end
+    end else begin
+      real margin;
+      refill(ingress, end_ns + admission_latency_ns);
+      margin = real'(be_rate[active_bank][ingress]) / 65536.0 * 200.0 + 2.0;
+      if (be_enable[active_bank][ingress] && bucket[ingress] < real'(data.size()) - margin) begin
+        outcome.allowed = 16'(1 << ReasonBeRate) | frame.allow_extra;
+        return outcome;
+      end
+      if (be_enable[active_bank][ingress] && bucket[ingress] < real'(data.size()) + margin)
+        outcome.allowed |= 16'(1 << ReasonBeRate);
+      bucket[ingress] -= real'(data.size());
+    end
+
+    if (buffer_may_drop) outcome.allowed |= 16'(1 << ReasonBuffer);
+    outcome.abort_allowed = abort_allowed || reset_drop_allowed;
+    outcome.reset_drop_allowed = reset_drop_allowed;
+    outcome.mask = record.port_mask;
+    if (record.pcp_rewrite && outer_tag) data[14] = {record.pcp, data[14][4:0]};
+    outcome.out_bytes = data;
+    outcome.allowed |= 16'(1 << ReasonForwarded);
+    for (int port = 0; port < AllPorts; port++) begin
+      if (record.port_mask[port]) lists[list_key(port, ingress, outcome.queue)].push_back(outcome);
+    end
+    return outcome;
+  endfunction
+
+  // the word that carries an error end may hold bytes that are not the frame's own,
+  // so an aborted copy is compared without its last eight bytes
+  function bit frame_matches(hg_expect outcome, hg_frame frame, bit aborted);
+    if (!aborted)
+      return frame.data.size() == outcome.out_bytes.size() && frame.same_bytes_as(
+          outcome.out_bytes
+      );
+    if (frame.data.size() > outcome.out_bytes.size() + 8) return 1'b0;
+    for (int i = 0; i + 8 < frame.data.size(); i++)
+    if (frame.data[i] != outcome.out_bytes[i]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // a captured frame must be the first expected frame of one of its port's queues,
+  // after frames that were allowed to be dropped
+  function void on_egress(hg_frame frame);
+    int port = frame.egress;
+    bit aborted = frame.error_char || !frame.fcs_ok;
+    int best_key = -1;
+    int best_index = -1;
+    foreach (lists[key]) begin
+      if (key / 256 != port) continue;
+      if (port == HostPort && (key / 16) % 16 != frame.ingress) continue;
+      foreach (lists[key][i]) begin
+        hg_expect candidate = lists[key][i];
+        if (frame_matches(candidate, frame, aborted) && (!aborted || candidate.abort_allowed)) begin
+          if (best_index < 0 || i < best_index) begin
+            best_key   = key;
+            best_index = i;
+          end
+          break;
+        end
+        if (!candidate.droppable() && !candidate.abort_allowed && !candidate.reset_drop_allowed)
+          break;
+      end
+    end
+    if (best_index < 0) begin
+      unexpected++;
+      tb_error($sformatf(
+               "port %0d: unexpected %sframe len %0d [%s]",
+               port,
+               aborted ? "aborted " : "",
+               frame.data.size(),
+               hex_bytes(
+                   frame.data, 32
+               )
+               ));
+      return;
+    end
+    for (int i = 0; i < best_index; i++) void'(lists[best_key].pop_front());
+    begin
+      hg_expect outcome = lists[best_key].pop_front();
+      if (aborted) outcome.aborted[port] = 1'b1;
+      else outcome.delivered[port] = 1'b1;
+      if (port == HostPort && frame.stream != outcome.stream)
+        tb_error($sformatf(
+                 "host output tuser stream %0d, expected %0d", frame.stream, outcome.stream));
+      checked++;
+    end
+  endfunction
+
+  function int outstanding();
+    int count = 0;
+    foreach (lists[key]) foreach (lists[key][i]) if (!lists[key][i].droppable()) count++;
+    return count;
+  endfunction
+
+  function hg_counter_t add_count(hg_counter_t counter, longint unsigned bytes, bit drop);
+    if (drop) counter.drops++;
+    else begin
+      counter.frames++;
+      counter.bytes += bytes;
+    end
+    return counter;
+  endfunction
+
+  // settle every outcome and build the expected counters
+  function void finish();
+    foreach (ingress_count[p, r]) begin
+      ingress_count[p][r] = '{default: 0};
+      ingress_bytes_unknown[p][r] = 1'b0;
+    end
+    foreach (egress_count[p, k]) egress_count[p][k] = '{default: 0};
+    stream_count.delete();
+    foreach (expects[i]) begin
+      hg_expect outcome = expects[i];
+      bit [8:0] seen = outcome.delivered | outcome.aborted;
+      if (outcome.allowed[ReasonForwarded] && (seen == outcome.mask || outcome.reset_drop_allowed))
+        outcome.final_reason = ReasonForwarded;
+      else if (seen == 0 && outcome.droppable()) outcome.final_reason = outcome.drop_reason();
+      else if (seen == 0) begin
+        tb_error($sformatf(
+                 "%s to ports 0x%03x never left the switch", outcome.frame.describe(), outcome.mask
+                 ));
+        outcome.final_reason = ReasonForwarded;
+      end else begin
+        tb_error($sformatf(
+                 "%s left on ports 0x%03x of 0x%03x", outcome.frame.describe(), seen, outcome.mask
+                 ));
+        outcome.final_reason = ReasonForwarded;
+      end
+      // a frame cut by a reset counts the bytes that were received before the cut
+      if (outcome.final_reason == ReasonTruncated)
+        ingress_bytes_unknown[outcome.ingress][ReasonTruncated] = 1'b1;
+      ingress_count[outcome.ingress][outcome.final_reason] =
+          add_count(ingress_count[outcome.ingress][outcome.final_reason], outcome.length, 1'b0);
+      if (outcome.stream >= 0 && outcome.final_reason != ReasonRxDropped) begin
+        if (!stream_count.exists(outcome.stream)) stream_count[outcome.stream] = '{default: 0};
+        stream_count[outcome.stream] = add_count(stream_count[outcome.stream], outcome.length,
+                                                 outcome.final_reason != ReasonForwarded);
+      end
+      for (int port = 0; port < AllPorts; port++) begin
+        if (outcome.delivered[port])
+          egress_count[port][KindSent] = add_count(
+              egress_count[port][KindSent], outcome.out_bytes.size(), 1'b0
+          );
+        if (outcome.reset_drop_allowed && outcome.final_reason == ReasonForwarded && outcome.mask[port]
+            && !outcome.delivered[port])
+          egress_count[port][KindResetDrop] = add_count(egress_count[port][KindResetDrop], 0, 1'b0);
+        else if (outcome.aborted[port])
+          egress_count[port][KindEccAbort] = add_count(
+              egress_count[port][KindEccAbort], outcome.out_bytes.size(), 1'b0
+          );
+      end
+    end
+  endfunction
+
+  // a core reset loses every frame inside the switch and clears the counters
+  function void forget_all();
+    expects.delete();
+    lists.delete();
+  endfunction
+
+  function int count_final(int reason);
+    int count = 0;
+    foreach (expects[i]) if (expects[i].final_reason == reason) count++;
+    return count;
+  endfunction
+endclass

@@ -1,0 +1,817 @@
+function automatic bit [47:0] stream_mac(int n);
+  return {8'(n), 8'(n >> 8), 8'h00, 8'h00, 8'h00, 8'h02};
+endfunction
+
+class hg_tests;
+  hg_env env;
+  string cases_dir = "build/test/cases";
+  string results   = "";
+
+  function new(hg_env environment);
+    env = environment;
+    void'($value$plusargs("CASES=%s", cases_dir));
+  endfunction
+
+  // send on a port; host port 8 goes through the axi4-stream driver
+  function void send(int port, hg_frame frame);
+    if (port == HostPort) env.host_driver.send(frame);
+    else env.drivers[port].send(frame);
+  endfunction
+
+  task finish_and_check(int streams[$], realtime timeout = 400000000.0);
+    int mismatches;
+    env.drain(timeout);
+    env.api.check_counters(streams, mismatches);
+  endtask
+
+  task run_forwarding();
+    hg_frame frames[$];
+    hg_frame frame;
+    int code;
+    bit [31:0] value;
+
+    env.bus.read(RegId, value);
+    if (value != IdValue) tb_error($sformatf("ID reads 0x%08x", value));
+
+    // streams of every kind of key
+    env.api.add_stream(stream_mac(1), 12'd1, 1, 0, 9'h002);
+    env.api.add_stream(stream_mac(2), 12'd1, 2, 3, 9'h1ff);
+    env.api.add_stream(stream_mac(3), 12'd100, 3, 2, 9'h004, 1'b1, 3'd5);
+    env.api.add_stream(stream_mac(4), 12'd200, 4, ClassRc0, 9'h018, 1'b0, 3'd0, 0, 1000000);
+    env.api.add_stream(stream_mac(5), 12'd1, 5, 5, 9'h020, 1'b1, 3'd2);
+    env.api.add_stream(stream_mac(6), 12'd1, 6, 1, 9'h100);
+    env.api.add_stream(stream_mac(7), 12'd1, 7, 4, 9'h000);
+    env.api.add_stream(stream_mac(9), 12'd50, 9, ClassRc1, 9'h080);
+    env.api.insert_key(stream_mac(8), 12'd1, 8, code);
+    env.api.set_default_vid(6, 50);
+    env.api.insert_key(stream_mac(1), 12'd50, 9, code);
+
+    // gaps on the host input and back-pressure on the host output
+    env.host_driver.idle_percent   = 30;
+    env.host_monitor.ready_percent = 60;
+
+    // scapy frames, spread over the ports
+    void'(hg_pcap_reader::read({cases_dir, "/forwarding.pcap"}, frames));
+    if (frames.size() == 0) tb_error("no frames in forwarding.pcap");
+    foreach (frames[i]) send(i % AllPorts, frames[i]);
+
+    // generated frames with errors and edge lengths
+    for (int port = 0; port < AllPorts; port++) begin
+      send(port, env.make_frame(stream_mac(1), port, 60));
+      send(port, env.make_frame(stream_mac(2), port, 60 + $urandom_range(1454)));
+      send(port, env.make_frame(stream_mac(3), port, 64, 100, -1, 16'h8100, 3'd1));
+      send(port, env.make_frame(stream_mac(4), port, 200, 200, 7, 16'h88a8));
+      send(port, env.make_frame(stream_mac(4), port, 200, 200, 7, 16'h8100));
+      send(port, env.make_frame(stream_mac(5), port, 100, 0, -1, 16'h8100, 3'd6));
+      send(port, env.make_frame(stream_mac(6), port, 61));
+      send(port, env.make_frame(stream_mac(7), port, 80));
+      send(port, env.make_frame(stream_mac(8), port, 80));
+      send(port, env.make_frame(stream_mac(10), port, 80));
+      send(port, env.make_frame(stream_mac(1), port, 9212));
+      frame = env.make_frame(stream_mac(1), port, 300);
+      if (port == HostPort) frame.host_bad = 1'b1;
+      else frame.bad_fcs = 1'b1;
+      send(port, frame);
+      send(port, env.make_frame(stream_mac(1), port, 40));
+      if (port != HostPort) begin
+        frame = env.make_frame(stream_mac(1), port, 9300);
+        send(port, frame);
+        frame = env.make_frame(stream_mac(1), port, 500);
+        frame.code_error_at = 100;
+        send(port, frame);
+        frame = env.make_frame(stream_mac(1), port, 100);
+        frame.force_lane = 4;
+        send(port, frame);
+        frame = env.make_frame(stream_mac(1), port, 100);
+        frame.bad_preamble = 1'b1;
+        send(port, frame);
+      end
+    end
+    finish_and_check('{1, 2, 3, 4, 5, 6, 7, 8, 9});
+    results = $sformatf(
+        "frames %0d, forwarded %0d, dropped %0d",
+        env.model.expects.size(),
+        env.model.count_final(
+            ReasonForwarded
+        ),
+        env.model.expects.size() - env.model.count_final(
+            ReasonForwarded
+        )
+    );
+  endtask
+
+  task check_link_errors();
+    foreach (env.monitors[port]) begin
+      if (env.monitors[port].short_gaps != 0)
+        tb_error($sformatf("port %0d: %0d gaps under 9 bytes", port, env.monitors[port].short_gaps
+                 ));
+      if (env.monitors[port].stray_characters != 0)
+        tb_error(
+            $sformatf(
+            "port %0d: %0d characters outside frames", port, env.monitors[port].stray_characters));
+    end
+  endtask
+
+  task run_registers();
+    bit [31:0] value;
+    bit [1:0] resp;
+    int code;
+    int stream;
+    hg_stream_rec_t record;
+    hg_stream_rec_t readback;
+
+    env.bus.read(RegId, value);
+    if (value != IdValue) tb_error($sformatf("ID reads 0x%08x", value));
+    env.bus.read_resp(16'h0ffc, value, resp);
+    if (resp != 2'b10 || value != 0)
+      tb_error($sformatf("unmapped read: response %0d data 0x%08x", resp, value));
+    env.bus.write_order(RegId, 32'h1, AddressBeforeData, resp);
+    if (resp != 2'b10) tb_error($sformatf("write to ID: response %0d", resp));
+    foreach (env.model.default_vid[port]) begin
+      env.bus.write_order(reg_default_vid(port), 32'(100 + port), hg_axil_order_e'(port % 3), resp);
+      if (resp != 0) tb_error($sformatf("DEFAULT_VID %0d write response %0d", port, resp));
+    end
+    foreach (env.model.default_vid[port]) begin
+      env.bus.read(reg_default_vid(port), value);
+      if (value != 32'(100 + port)) tb_error($sformatf("DEFAULT_VID %0d reads %0d", port, value));
+    end
+    env.bus.read(reg_share(3, 5), value);
+    if (value != 32'h0200_0004) tb_error($sformatf("SHARE reset value 0x%08x", value));
+    env.bus.read(reg_drr_quantum(2), value);
+    if (value != 32'h05ee_05ee) tb_error($sformatf("DRR_QUANTUM reset value 0x%08x", value));
+    env.bus.write_order(RegTblCommand, 32'h5, AddressWithData, resp);
+    if (resp != 2'b10) tb_error($sformatf("table command 5: response %0d", resp));
+    env.bus.write_order(RegCntSelect, 32'(3 << 16), AddressWithData, resp);
+    if (resp != 2'b10) tb_error($sformatf("counter block 3: response %0d", resp));
+
+    // key table commands
+    env.bus.write(RegIrqEnable, 32'h0000_0400);
+    env.api.insert_key(stream_mac(33), 12'd33, 33, code);
+    if (code != TblOk) tb_error($sformatf("INSERT: status %0d", code));
+    if (!env.ctrl_irq()) tb_error("irq_o low after a table command with TBL_DONE enabled");
+    env.bus.write(RegIrqStatus, 32'h0000_0400);
+    repeat (4) @(posedge ctrl_vif.clk_core);
+    if (env.ctrl_irq()) tb_error("irq_o still high after TBL_DONE was cleared");
+    env.api.insert_key(stream_mac(33), 12'd33, 34, code);
+    if (code != TblExists) tb_error($sformatf("second INSERT: status %0d", code));
+    env.api.lookup_key(stream_mac(33), 12'd33, code, stream);
+    if (code != TblOk || stream != 33)
+      tb_error($sformatf("LOOKUP: status %0d stream %0d", code, stream));
+    env.api.delete_key(stream_mac(33), 12'd33, code);
+    if (code != TblOk) tb_error($sformatf("DELETE: status %0d", code));
+    env.api.delete_key(stream_mac(33), 12'd33, code);
+    if (code != TblNotFound) tb_error($sformatf("second DELETE: status %0d", code));
+    env.api.lookup_key(stream_mac(33), 12'd33, code, stream);
+    if (code != TblNotFound) tb_error($sformatf("LOOKUP after DELETE: status %0d", code));
+
+    // stream records in both banks, then the lock of a started schedule
+    record = '{
+        valid: 1'b1,
+        class_code: ClassRc1,
+        port_mask: 9'h155,
+        pcp_rewrite: 1'b1,
+        pcp: 3'd6,
+        max_len: 1522,
+        window_open: 1000,
+        window_close: 5000,
+        rc_interval: 32'h1234_5678,
+        rc_jitter: 32'h0000_abcd
+    };
+    for (int bank = 0; bank < 2; bank++) begin
+      record.port_mask = 9'h155 + 9'(bank);
+      env.api.write_stream(bank, 4095, record, code);
+      if (code != TblOk) tb_error($sformatf("STREAM_WRITE bank %0d: status %0d", bank, code));
+    end
+    for (int bank = 0; bank < 2; bank++) begin
+      env.api.read_stream(bank, 4095, readback, code);
+      record.port_mask = 9'h155 + 9'(bank);
+      if (code != TblOk || readback != record)
+        tb_error($sformatf(
+                 "STREAM_READ bank %0d: status %0d, record differs (mask 0x%03x)",
+                 bank,
+                 code,
+                 readback.port_mask
+                 ));
+    end
+    env.bus.write(RegControl, 32'h4);
+    env.api.write_stream(0, 4095, record, code);
+    if (code != TblLocked) tb_error($sformatf("STREAM_WRITE to the locked bank: status %0d", code));
+    env.api.write_stream(1, 4095, record, code);
+    if (code != TblOk) tb_error($sformatf("STREAM_WRITE to the shadow bank: status %0d", code));
+    env.bus.write_order(reg_be_rate(0, 1), 32'h8000_0010, AddressWithData, resp);
+    if (resp != 2'b10) tb_error($sformatf("BE_RATE write to the locked bank: response %0d", resp));
+    env.bus.read(RegIrqStatus, value);
+    if (!value[11]) tb_error("WRITE_REFUSED not set after a refused write");
+    env.bus.write(RegControl, 32'h0);
+    env.model.streams[0][4095] = '{default: 0};
+
+    // time set and read
+    env.bus.write(RegTimeSetLo, 32'h8000_0000);
+    env.bus.write(RegTimeSetHi, 32'h0000_0012);
+    env.bus.read(RegTimeSetLo, value);
+    if (value != 32'h8000_0000) tb_error($sformatf("TIME_SET_LO reads 0x%08x", value));
+    env.bus.read(RegTimeSetHi, value);
+    if (value != 32'h0000_0012) tb_error($sformatf("TIME_SET_HI reads 0x%08x", value));
+    begin
+      longint unsigned ns;
+      realtime sampled;
+      env.api.read_time(ns, sampled);
+      if (ns < 64'h12_8000_0000 || ns > 64'h12_8000_0000 + 1000)
+        tb_error($sformatf("time reads 0x%016x after setting 0x1280000000", ns));
+    end
+    finish_and_check('{33, 4095});
+  endtask
+
+  // one stream per destination, stream 100 + port
+  task add_port_streams(int class_code = 0);
+    for (int port = 0; port < AllPorts; port++)
+      env.api.add_stream(stream_mac(100 + port), 12'd1, 100 + port, class_code, 9'(1 << port));
+  endtask
+
+  function int random_length(int mode);
+    if (mode == 0) return 60 + $urandom_range(1454);
+    return $urandom_range(3) == 0 ? 9212 : 60;
+  endfunction
+
+  // every port sends to port + shift, back to back, until each has sent the given bytes
+  task run_permutations(int mode, int shifts, int bytes_per_port, output real gbps_min,
+                        output real gbps_max, output real mfps_min, output int frames_sent);
+    frames_sent = 0;
+    gbps_min = 1.0e9;
+    gbps_max = 0.0;
+    mfps_min = 1.0e9;
+    for (int shift = 1; shift <= shifts; shift++) begin
+      longint unsigned bytes_before_last[8];
+      int frames_before_last[8];
+      for (int port = 0; port < 8; port++) begin
+        int total = 0;
+        bytes_before_last[port] = 0;
+        frames_before_last[port] = -1;
+        env.drivers[port].first_start = 0.0;
+        while (total < bytes_per_port) begin
+          int length = random_length(mode);
+          hg_frame frame = env.make_frame(stream_mac(100 + (port + shift) % 8), port, length);
+          if (frames_before_last[port] >= 0) bytes_before_last[port] += frame_bytes_last(port);
+          env.drivers[port].send(frame);
+          total += length;
+          frames_before_last[port]++;
+          frames_sent++;
+        end
+      end
+      env.drain(real'(bytes_per_port) * 3000.0 + 20000000.0, 3000000.0);
+
+      // rate from the first start to the last start, which excludes the last frame
+      for (int port = 0; port < 8; port++) begin
+        real seconds = (env.drivers[port].last_start - env.drivers[port].first_start) * 1.0e-12;
+        real gbps = 0.0;
+        real mfps = 0.0;
+        if (seconds > 0.0) begin
+          gbps = real'(bytes_before_last[port]) * 8.0 / seconds * 1.0e-9;
+          mfps = real'(frames_before_last[port]) / seconds * 1.0e-6;
+        end
+        if (gbps < gbps_min) gbps_min = gbps;
+        if (gbps > gbps_max) gbps_max = gbps;
+        if (mfps < mfps_min) mfps_min = mfps;
+      end
+    end
+  endtask
+
+  // wire bytes (frame and fcs) of the frame queued last on a port
+  function longint unsigned frame_bytes_last(int port);
+    return env.drivers[port].pending[$].data.size() + 4;
+  endfunction
+
+  task run_throughput(int mode);
+    real gbps_min;
+    real gbps_max;
+    real mfps_min;
+    int frames;
+    int bytes_per_port;
+    int lost;
+    int streams[$];
+    if (!$value$plusargs("BYTES=%d", bytes_per_port)) bytes_per_port = mode == 0 ? 24000 : 40000;
+
+    // receive clocks up to 100 ppm slower than the transmit clock
+    foreach (rx_vif[port]) rx_vif[port].period = 6400.0 * (1.0 + 12.5e-6 * port);
+    add_port_streams();
+    run_permutations(mode, mode == 0 ? 7 : 3, bytes_per_port, gbps_min, gbps_max, mfps_min, frames);
+    finish_and_check('{100, 101, 102, 103, 104, 105, 106, 107});
+    lost = 0;
+    foreach (env.model.expects[i]) if (env.model.expects[i].delivered == 0) lost++;
+    results = $sformatf(
+        {
+          "permutations %0d, frames %0d, lost %0d, %0d bytes per port and permutation, ",
+          "offered %.2f to %.2f Gb/s per port (frame and FCS), at least %.3f Mframes/s per port"
+        },
+        mode == 0 ? 7 : 3,
+        frames,
+        lost,
+        bytes_per_port,
+        gbps_min,
+        gbps_max,
+        mfps_min
+    );
+    check_link_errors();
+  endtask
+
+  task run_buffer_exhaustion();
+    bit [31:0] idle_free;
+    bit [31:0] free_after_congestion;
+    bit [31:0] free_after_wait;
+    bit [31:0] lost_cells;
+    bit [31:0] value;
+    real gbps_min;
+    real gbps_max;
+    real mfps_min;
+    int frames;
+    int drops;
+
+    env.bus.read(RegFreeCells, idle_free);
+    add_port_streams();
+
+    // a large reservation that no frame uses shrinks the shared pool to 872 cells
+    for (int port = 0; port < AllPorts; port++)
+      for (int class_code = 0; class_code < 9; class_code++)
+        env.api.set_share(port, class_code, port == HostPort && class_code == ClassTt ? 7000 : 4,
+                          16383);
+
+    // seven ports into port 7
+    env.model.buffer_may_drop = 1'b1;
+    for (int port = 0; port < 7; port++)
+      for (int i = 0; i < 40; i++)
+        env.drivers[port].send(env.make_frame(stream_mac(107), port, 1500));
+    env.drain(400000000.0, 5000000.0);
+    drops = 0;
+    foreach (env.model.expects[i]) if (env.model.expects[i].delivered == 0) drops++;
+    if (drops == 0) tb_error("no frame was dropped while port 7 was oversubscribed seven times");
+    env.bus.read(RegFreeCells, value);
+    if (value != idle_free)
+      tb_error($sformatf("FREE_CELLS %0d after congestion, %0d before", value, idle_free));
+    free_after_congestion = value;
+    #(50000000.0);
+    env.bus.read(RegFreeCells, value);
+    free_after_wait = value;
+
+    // every port at full rate afterwards, nothing may be lost
+    env.model.buffer_may_drop = 1'b0;
+    run_permutations(0, 2, 16000, gbps_min, gbps_max, mfps_min, frames);
+    finish_and_check('{100, 101, 102, 103, 104, 105, 106, 107});
+    env.bus.read(RegFreeCells, value);
+    if (value != idle_free)
+      tb_error($sformatf("FREE_CELLS %0d at the end, %0d before", value, idle_free));
+    env.bus.read(RegLostCells, lost_cells);
+    if (lost_cells != 0) tb_error($sformatf("LOST_CELLS %0d", lost_cells));
+    results = $sformatf(
+        {
+          "congestion frames %0d dropped %0d, free cells %0d before, %0d after congestion, %0d ",
+          "50 us later, %0d at the end, recovery frames %0d at %.2f..%.2f Gb/s per port"
+        },
+        7 * 40,
+        env.model.count_final(
+            ReasonBuffer
+        ),
+        idle_free,
+        free_after_congestion,
+        free_after_wait,
+        value,
+        frames,
+        gbps_min,
+        gbps_max
+    );
+    check_link_errors();
+  endtask
+
+  task run_host_min_size();
+    int frames;
+    add_port_streams();
+    env.api.add_stream(stream_mac(200), 12'd1, 200, 2, 9'h000);
+    for (int port = 0; port < 8; port++)
+      for (int i = 0; i < 120; i++)
+        env.drivers[port].send(env.make_frame(stream_mac(100 + (port + 1) % 8), port, 60));
+    for (int i = 0; i < 600; i++) begin
+      int pick = i % 3;
+      hg_frame frame = env.make_frame(
+          stream_mac(
+              pick == 0 ? 108 : pick == 1 ? 200 : 300
+          ),
+          HostPort,
+          i % 5 == 0 ? 20 + $urandom_range(
+              39) : 60
+      );
+      env.host_driver.send(frame);
+    end
+    frames = 8 * 120 + 600;
+    finish_and_check('{100, 101, 102, 103, 104, 105, 106, 107, 108, 200});
+    results = $sformatf(
+        "frames %0d (960 of 64 bytes on the ports, 600 host frames of at most 60 bytes)", frames);
+  endtask
+
+  // stream traffic from every port to the next one
+  function void queue_traffic(int frames_per_port, int length = 0);
+    for (int port = 0; port < 8; port++)
+    for (int i = 0; i < frames_per_port; i++)
+    env.drivers[port].send(
+        env.make_frame(
+        stream_mac(100 + (port + 1) % 8), port, length == 0 ? 60 + $urandom_range(800) : length));
+  endfunction
+
+  task run_reset_core();
+    hg_frame first_frame;
+    hg_frame host_frame;
+    bit ready = 1'b0;
+    add_port_streams();
+    queue_traffic(10);
+    env.drain(100000000.0);
+    finish_and_check('{100, 101, 102, 103, 104, 105, 106, 107});
+
+    // reset in the middle of traffic, checks off for the frames it cuts
+    queue_traffic(30, 1500);
+    #(5000000.0);
+    env.predicting = 1'b0;
+    ctrl_vif.rst_core_n = 1'b0;
+    repeat (50) @(posedge ctrl_vif.clk_core);
+    foreach (env.drivers[port]) env.drivers[port].pending.delete();
+    #(2000000.0);
+    env.model.forget_all();
+    env.model.reset_config();
+    foreach (env.monitors[port]) env.monitors[port].stray_characters = 0;
+    env.predicting = 1'b1;
+
+    // the host frame and the bus read are already waiting when the reset is released,
+    // and the xgmii frame starts in the first receive cycle after it
+    first_frame = env.make_frame(stream_mac(101), 0, 100);
+    first_frame.before_ready = 1'b1;
+    host_frame = env.make_frame(stream_mac(101), HostPort, 100);
+    env.host_driver.send(host_frame);
+    fork
+      begin
+        env.api.wait_ready();
+        ready = 1'b1;
+      end
+    join_none
+    repeat (8) @(negedge ctrl_vif.clk_core);
+    if (axil_vif.arvalid !== 1'b1 || host_in_vif.tvalid !== 1'b1)
+      tb_error("bus read or host frame not waiting");
+    ctrl_vif.rst_core_n = 1'b1;
+    env.drivers[0].send(first_frame);
+    while (!ready) @(negedge ctrl_vif.clk_core);
+    env.api.calibrate_time();
+    add_port_streams();
+    queue_traffic(10);
+    finish_and_check('{100, 101, 102, 103, 104, 105, 106, 107});
+  endtask
+
+  task run_reset_tx();
+    add_port_streams();
+    queue_traffic(10);
+    env.drain(100000000.0);
+    env.model.reset_drop_allowed = 1'b1;
+    queue_traffic(20, 1000);
+    #(4000000.0);
+    ctrl_vif.rst_tx_n = 1'b0;
+    repeat (40) @(posedge ctrl_vif.clk_tx);
+    @(negedge ctrl_vif.clk_tx);
+    ctrl_vif.rst_tx_n = 1'b1;
+    env.drain(100000000.0);
+    env.model.reset_drop_allowed = 1'b0;
+    foreach (env.monitors[port]) env.monitors[port].stray_characters = 0;
+    queue_traffic(10);
+    finish_and_check('{100, 101, 102, 103, 104, 105, 106, 107});
+    begin
+      int cut = 0;
+      int missing = 0;
+      foreach (env.model.expects[i]) begin
+        hg_expect outcome = env.model.expects[i];
+        if (outcome.reset_drop_allowed && outcome.aborted != 0) cut++;
+        if (outcome.reset_drop_allowed && (outcome.delivered | outcome.aborted) == 0) missing++;
+      end
+      results = $sformatf("copies cut with an error character %0d, copies never started %0d", cut,
+                          missing);
+    end
+    check_link_errors();
+  endtask
+
+  task run_reset_rx();
+    add_port_streams();
+    queue_traffic(5);
+    env.drain(100000000.0);
+    for (int port = 0; port < 8; port++) begin
+      hg_frame cut = env.make_frame(stream_mac(100 + (port + 1) % 8), port, 1500);
+      hg_frame after = env.make_frame(stream_mac(100 + (port + 1) % 8), port, 200);
+      virtual hg_xgmii_if link = rx_vif[port];
+      cut.allow_extra = 16'(1 << ReasonTruncated);
+
+      // the other ports keep forwarding through the reset
+      for (int other = 0; other < 8; other++) begin
+        if (other == port) continue;
+        for (int i = 0; i < 6; i++)
+        env.drivers[other].send(
+            env.make_frame(stream_mac(100 + (other + 1) % 8), other, 60 + $urandom_range(600)));
+      end
+      env.drivers[port].send(cut);
+      wait (cut.start_time != 0.0);
+      #(500000.0);
+      link.rst_n = 1'b0;
+      repeat (20) @(negedge link.clk);
+
+      // the next frame starts in the word sampled with the reset released
+      after.not_before = $realtime + link.period - 1.0;
+      env.drivers[port].lanes.delete();
+      env.drivers[port].send(after);
+      @(negedge link.clk);
+      link.rst_n = 1'b1;
+      #(3000000.0);
+    end
+    queue_traffic(5);
+    finish_and_check('{100, 101, 102, 103, 104, 105, 106, 107});
+  endtask
+
+  task run_ecc_multicast();
+    bit [31:0] idle_free;
+    bit [31:0] value;
+    hg_frame frame;
+    env.bus.read(RegFreeCells, idle_free);
+    env.api.add_stream(stream_mac(50), 12'd1, 50, 3, 9'h1ff);
+    env.api.add_stream(stream_mac(51), 12'd1, 51, 3, 9'h1ff);
+    env.host_monitor.ready_percent = 50;
+    env.bus.write(RegIrqEnable, 32'h0000_1001);
+    env.bus.write(RegEccInject, 32'h0000_0100);
+    env.bus.write(RegEccInject, 32'h0000_0101);
+    env.model.abort_allowed = 1'b1;
+    frame = env.make_frame(stream_mac(50), 0, 700);
+    env.drivers[0].send(frame);
+    env.drain(50000000.0);
+    env.model.abort_allowed = 1'b0;
+    foreach (env.model.expects[i]) begin
+      if (env.model.expects[i].frame == frame && env.model.expects[i].aborted != 9'h1ff)
+        tb_error($sformatf(
+                 "copies ended with an error character on ports 0x%03x, expected 0x1ff",
+                 env.model.expects[i].aborted
+                 ));
+    end
+    env.bus.read(RegEccInject, value);
+    if (value[0]) tb_error("ECC_INJECT arm bit still set after the frame was written");
+    env.bus.read(reg_ecc(0, 1), value);
+    if (value == 0) tb_error("ECC_UNCORR_COUNT of the buffer data is zero");
+    results = $sformatf("uncorrectable count %0d", value);
+    env.bus.read(reg_ecc(0, 2), value);
+    if (!value[31] || !value[30])
+      tb_error($sformatf("ECC_FIRST 0x%08x is not a valid uncorrectable entry", value));
+    env.bus.read(RegIrqStatus, value);
+    if (!value[0] || !value[12])
+      tb_error($sformatf("IRQ_STATUS 0x%08x lacks ECC_UNCORR or INJECT_DONE", value));
+    if (!env.ctrl_irq()) tb_error("irq_o low with ECC_UNCORR enabled and set");
+    env.bus.read(RegFreeCells, value);
+    if (value != idle_free)
+      tb_error($sformatf("FREE_CELLS %0d after the frame, %0d before", value, idle_free));
+    env.bus.write(RegEccClear, 32'h1);
+    env.bus.read(reg_ecc(0, 1), value);
+    if (value != 0) tb_error("ECC_CLEAR left the uncorrectable count");
+
+    // the next multicast frame is clean
+    env.drivers[1].send(env.make_frame(stream_mac(51), 1, 700));
+    env.host_driver.send(env.make_frame(stream_mac(51), HostPort, 300));
+    finish_and_check('{50, 51});
+  endtask
+
+  function bit [47:0] table_mac(int index);
+    bit [31:0] hash = 32'(index) * 32'h9e37_79b9;
+    return {hash[15:0], hash[31:16], 8'h00, 8'h06};
+  endfunction
+
+  task run_table_full();
+    int inserted[$];
+    int code;
+    int stream;
+    int refused = -1;
+    for (int s = 0; s < 8; s++)
+      env.api.add_stream(stream_mac(60 + s), 12'd1, 60 + s, 1, 9'(1 << s));
+    for (int index = 0; index < 4200 && refused < 0; index++) begin
+      env.api.insert_key(table_mac(index), 12'(1 + index % 4000), 60 + index % 8, code);
+      if (code == TblOk) inserted.push_back(index);
+      else if (code == TblFull) refused = index;
+      else tb_error($sformatf("INSERT %0d: status %0d", index, code));
+    end
+    if (refused < 0) tb_error("no insertion was refused after 4,200 keys");
+    else begin
+      env.api.lookup_key(table_mac(refused), 12'(1 + refused % 4000), code, stream);
+      if (code != TblNotFound) tb_error($sformatf("refused key is found (status %0d)", code));
+    end
+    for (int i = 0; i < inserted.size(); i += 16) begin
+      env.api.lookup_key(table_mac(inserted[i]), 12'(1 + inserted[i] % 4000), code, stream);
+      if (code != TblOk || stream != 60 + inserted[i] % 8)
+        tb_error($sformatf("key %0d: status %0d stream %0d", inserted[i], code, stream));
+    end
+    for (int i = 0; i < 96; i++) begin
+      int index = inserted[i==95?inserted.size()-1 : $urandom_range(inserted.size()-1)];
+      hg_frame frame = env.make_frame(table_mac(index), i % 8, 80, 1 + index % 4000);
+      env.drivers[i%8].send(frame);
+    end
+    finish_and_check('{60, 61, 62, 63, 64, 65, 66, 67});
+    results = $sformatf("%0d keys inserted before the refusal", inserted.size());
+  endtask
+
+  task run_stream_update();
+    int stable[$];
+    int code;
+    for (int s = 0; s < 8; s++)
+      env.api.add_stream(stream_mac(70 + s), 12'd1, 70 + s, 0, 9'(1 << s));
+    for (int index = 0; index < 1024; index++) begin
+      env.api.insert_key(table_mac(index), 12'd9, 70 + index % 8, code);
+      if (code == TblOk) stable.push_back(index);
+    end
+
+    // traffic on present keys while other keys come and go
+    fork
+      for (int i = 0; i < 320; i++) begin
+        int index = stable[$urandom_range(stable.size()-1)];
+        int port = i % 8;
+        env.drivers[port].send(env.make_frame(table_mac(index), port, 64 + $urandom_range(200), 9));
+        if (port == 7) #(300000.0);
+      end
+      for (int index = 5000; index < 5256; index++) begin
+        env.api.insert_key(table_mac(index), 12'd9, 70 + index % 8, code);
+        if (index % 2 == 0) env.api.delete_key(table_mac(index - 5000), 12'd9, code);
+      end
+    join
+    // keys deleted above stop forwarding, keys inserted above start
+    for (int i = 0; i < 64; i++) begin
+      int index = i % 2 == 0 ? 5000 + 4 * i : 4 * i;
+      env.drivers[i%8].send(env.make_frame(table_mac(index), i % 8, 100, 9));
+    end
+    finish_and_check('{70, 71, 72, 73, 74, 75, 76, 77});
+  endtask
+
+  task run_rc_policing();
+    int forwarded[int];
+    hg_frame burst[$];
+    env.api.add_stream(stream_mac(80), 12'd1, 80, ClassRc0, 9'h020, 1'b0, 3'd0, 4000, 500);
+    env.api.add_stream(stream_mac(81), 12'd1, 81, ClassRc1, 9'h040, 1'b0, 3'd0, 4000, 500);
+    env.api.set_be_rate(0, 2, 1'b1, 0, 64);
+
+    // one port: spacing around the interval, and rc frames through an empty be bucket
+    for (int i = 0; i < 24; i++) begin
+      hg_frame frame = env.make_frame(stream_mac(80), 2, 200);
+      frame.not_before = $realtime + 1000000.0 + real'(i) * (i % 3 == 0 ? 1500000.0 : 4700000.0);
+      env.drivers[2].send(frame);
+    end
+    env.drain(200000000.0);
+
+    // one stream on four ports in the same cycles: exactly one frame per burst conforms
+    for (int round = 0; round < 6; round++) begin
+      realtime when = $realtime + 1000000.0 + real'(round) * 6000000.0;
+      for (int port = 3; port < 7; port++) begin
+        hg_frame frame = env.make_frame(stream_mac(81), port, 300);
+        frame.not_before = when;
+        frame.allow_extra = 16'(1 << ReasonForwarded) | 16'(1 << ReasonRcPoliced);
+        frame.id = 1000 + round;
+        env.drivers[port].send(frame);
+        burst.push_back(frame);
+      end
+    end
+    finish_and_check('{80, 81});
+    foreach (env.model.expects[i]) begin
+      hg_expect outcome = env.model.expects[i];
+      if (outcome.stream == 81) begin
+        if (!forwarded.exists(outcome.frame.id)) forwarded[outcome.frame.id] = 0;
+        if (outcome.final_reason == ReasonForwarded) forwarded[outcome.frame.id]++;
+      end
+    end
+    foreach (forwarded[round])
+      if (forwarded[round] != 1)
+        tb_error($sformatf(
+                 "burst %0d: %0d frames conformed, expected 1", round - 1000, forwarded[round]));
+    results = $sformatf(
+        "frames policed %0d, forwarded %0d",
+        env.model.count_final(
+            ReasonRcPoliced
+        ),
+        env.model.count_final(
+            ReasonForwarded
+        )
+    );
+    if (env.model.count_final(ReasonRcPoliced) == 0) tb_error("no frame was policed");
+  endtask
+
+  task run_be_rate();
+    env.api.add_stream(stream_mac(90), 12'd1, 90, 0, 9'h080);
+    env.api.add_stream(stream_mac(91), 12'd1, 91, ClassRc0, 9'h080);
+    // about 0.1 byte per core cycle, so a 1,000-byte frame waits 17 us for its tokens
+    env.api.set_be_rate(0, 0, 1'b1, 6554, 4000);
+    env.api.set_be_rate(0, HostPort, 1'b1, 6554, 4000);
+    for (int round = 0; round < 2; round++) begin
+      for (int i = 0; i < 8; i++) env.drivers[0].send(env.make_frame(stream_mac(90), 0, 1000));
+      env.drivers[0].send(env.make_frame(stream_mac(91), 0, 1000));
+      for (int i = 0; i < 6; i++)
+      env.host_driver.send(env.make_frame(stream_mac(90), HostPort, 1000));
+      env.drivers[1].send(env.make_frame(stream_mac(90), 1, 1000));
+      env.drain(100000000.0);
+      #(30000000.0);
+    end
+    finish_and_check('{90, 91});
+    results = $sformatf("be frames refused %0d", env.model.count_final(ReasonBeRate));
+    if (env.model.count_final(ReasonBeRate) == 0) tb_error("the rate limit refused nothing");
+  endtask
+
+  task run_timestamps();
+    real lowest = 1.0e9;
+    real highest = -1.0e9;
+    int checked_count = 0;
+    real ppm[8] = '{-100.0, -60.0, -20.0, 0.0, 20.0, 50.0, 80.0, 100.0};
+    foreach (rx_vif[port]) rx_vif[port].period = 6400.0 * (1.0 + ppm[port] * 1.0e-6);
+    foreach (env.drivers[port]) env.drivers[port].link_delay = 100000.0 * port;
+    add_port_streams();
+    env.api.calibrate_time();
+    for (int round = 0; round < 6; round++) begin
+      for (int port = 0; port < 8; port++) begin
+        hg_frame frame = env.make_frame(stream_mac(100 + (port + 3) % 8), port, 60 + 37 * round);
+        frame.force_lane = (round + port) % 2 == 0 ? 0 : 4;
+        env.drivers[port].send(frame);
+      end
+      #(3000000.0);
+      for (int port = 0; port < 8; port++) begin
+        longint unsigned arrival;
+        real expected_ns;
+        real error_ns;
+        hg_frame frame = null;
+        foreach (env.model.expects[i])
+        if (env.model.expects[i].ingress == port) frame = env.model.expects[i].frame;
+        env.api.read_arrival(port, arrival);
+        expected_ns = env.model.ns_at(frame.start_time);
+        error_ns = real'(arrival) - expected_ns;
+        if (error_ns < lowest) lowest = error_ns;
+        if (error_ns > highest) highest = error_ns;
+        if (error_ns < 0) error_ns = -error_ns;
+        checked_count++;
+        if (error_ns > 5.2 + env.model.ns_per_cycle)
+          tb_error($sformatf(
+                   "port %0d lane %0d: arrival %0d ns, start character at %.1f ns",
+                   port,
+                   frame.start_lane,
+                   arrival,
+                   expected_ns
+                   ));
+      end
+      #(real'(round) * 1000000.0);
+    end
+    results = $sformatf(
+        "%0d stamps, error %.2f to %.2f ns (bound 5.2 ns plus one core cycle of calibration)",
+        checked_count,
+        lowest,
+        highest
+    );
+    finish_and_check('{100, 101, 102, 103, 104, 105, 106, 107});
+  endtask
+endclass
+
+class hg_test_runner;
+  static task run();
+    string   name;
+    longint  budget;
+    hg_env   env;
+    hg_tests tests;
+    if (!$value$plusargs("TEST=%s", name)) name = "forwarding";
+    if (!$value$plusargs("BUDGET=%d", budget)) budget = 4000000;
+    env   = new(name);
+    tests = new(env);
+    env.start();
+    fork
+      watchdog(budget, name, tests);
+    join_none
+    env.reset_all();
+
+    case (name)
+      "forwarding": tests.run_forwarding();
+      "registers": tests.run_registers();
+      "buffer_exhaustion": tests.run_buffer_exhaustion();
+      "throughput_random": tests.run_throughput(0);
+      "throughput_mix": tests.run_throughput(1);
+      "host_min_size": tests.run_host_min_size();
+      "reset_core": tests.run_reset_core();
+      "reset_tx": tests.run_reset_tx();
+      "reset_rx": tests.run_reset_rx();
+      "ecc_multicast": tests.run_ecc_multicast();
+      "table_full": tests.run_table_full();
+      "stream_update": tests.run_stream_update();
+      "rc_policing": tests.run_rc_policing();
+      "be_rate": tests.run_be_rate();
+      "timestamps": tests.run_timestamps();
+      default: tb_error($sformatf("unknown test %s", name));
+    endcase
+    report(name, tests);
+  endtask
+
+  static task watchdog(longint budget, string name, hg_tests tests);
+    #(real'(budget) * ctrl_vif.core_period);
+    tb_error($sformatf("watchdog: %0d core cycles exceeded", budget));
+    report(name, tests);
+  endtask
+
+  static function void report(string name, hg_tests tests);
+    tests.env.close_captures();
+    if (tests.results != "") $display("RESULTS %s %s", name, tests.results);
+    if (error_count == 0) $display("TEST %s PASS", name);
+    else $display("TEST %s FAIL: %s (%0d errors)", name, first_error, error_count);
+    $finish;
+  endfunction
+endclass

@@ -1,0 +1,223 @@
+localparam bit [8:0] XgmiiIdle = {1'b1, 8'h07};
+localparam bit [8:0] XgmiiStart = {1'b1, 8'hfb};
+localparam bit [8:0] XgmiiTerminate = {1'b1, 8'hfd};
+localparam bit [8:0] XgmiiError = {1'b1, 8'hfe};
+
+class hg_xgmii_driver;
+  virtual hg_xgmii_if       vif;
+  int                       port;
+  hg_frame                  pending            [$];
+  hg_frame_sink             sink;
+  realtime                  link_delay;
+
+  bit                 [8:0] lanes              [$];
+  longint unsigned          position;
+  longint unsigned          terminate_position;
+  bit                       had_frame;
+  int                       deficit;
+  hg_frame                  starts             [$];
+  longint unsigned          start_positions    [$];
+
+  realtime                  first_start;
+  realtime                  last_start;
+
+  function new(int port_index, virtual hg_xgmii_if port_vif);
+    port = port_index;
+    vif  = port_vif;
+  endfunction
+
+  function void send(hg_frame frame);
+    pending.push_back(frame);
+  endfunction
+
+  function void append_frame(hg_frame frame);
+    longint unsigned next_free = position + lanes.size();
+    longint unsigned start;
+    hg_bytes_t on_wire;
+    bit [31:0] fcs;
+
+    // deficit idle count against the previous terminate
+    if (had_frame && terminate_position + 12 >= next_free) begin
+      longint unsigned nominal = terminate_position + 12;
+      int remainder = int'(nominal % 4);
+      if (remainder == 0) start = nominal;
+      else if (deficit + remainder <= 3) begin
+        start = nominal - remainder;
+        deficit += remainder;
+      end else begin
+        start = nominal + 4 - remainder;
+        deficit -= 4 - remainder;
+      end
+      if (start < next_free) start = (next_free + 3) / 4 * 4;
+    end else begin
+      start   = (next_free + 3) / 4 * 4;
+      deficit = 0;
+    end
+    if (frame.force_lane >= 0 && int'(start % 8) != frame.force_lane) start += 4;
+
+    while (position + lanes.size() < start) lanes.push_back(XgmiiIdle);
+    starts.push_back(frame);
+    start_positions.push_back(start);
+    lanes.push_back(XgmiiStart);
+    for (int i = 0; i < 6; i++)
+    lanes.push_back({1'b0, (frame.bad_preamble && i == 3) ? 8'h54 : 8'h55});
+    lanes.push_back({1'b0, 8'hd5});
+
+    on_wire = frame.data;
+    fcs = crc32(on_wire, on_wire.size());
+    if (frame.bad_fcs) fcs = ~fcs;
+    for (int i = 0; i < 4; i++) on_wire.push_back(fcs[8*i+:8]);
+    foreach (on_wire[i]) begin
+      if (i == frame.code_error_at) lanes.push_back(XgmiiError);
+      else lanes.push_back({1'b0, on_wire[i]});
+    end
+    terminate_position = position + lanes.size();
+    lanes.push_back(XgmiiTerminate);
+    had_frame = 1'b1;
+  endfunction
+
+  task run();
+    forever begin
+      @(negedge vif.clk);
+      while (lanes.size() < 8 && pending.size() > 0) begin
+        if (pending[0].not_before + link_delay > $realtime) break;
+        append_frame(pending.pop_front());
+      end
+      while (lanes.size() < 8) lanes.push_back(XgmiiIdle);
+
+      // stamp frames whose start character goes out in this word
+      while (start_positions.size() > 0 && start_positions[0] < position + 8) begin
+        longint unsigned lane = start_positions.pop_front() - position;
+        hg_frame started_frame = starts.pop_front();
+        started_frame.start_lane = int'(lane);
+        started_frame.start_time = $realtime + vif.period / 2.0 + (lane == 4 ? 3200.0 : 0.0);
+        if (first_start == 0.0) first_start = started_frame.start_time;
+        last_start = started_frame.start_time;
+        if (sink != null) sink.ingress_started(started_frame, port);
+      end
+
+      for (int lane = 0; lane < 8; lane++) begin
+        bit [8:0] value = lanes.pop_front();
+        vif.c[lane] = value[8];
+        vif.d[8*lane+:8] = value[7:0];
+      end
+      position += 8;
+    end
+  endtask
+
+  function bit idle();
+    return pending.size() == 0 && lanes.size() == 0 && starts.size() == 0;
+  endfunction
+endclass
+
+class hg_xgmii_monitor;
+  typedef enum int {
+    Idle,
+    Preamble,
+    Data,
+    Errored
+  } state_e;
+
+  virtual hg_xgmii_if vif;
+  int                 port;
+  hg_frame_sink       sink;
+  hg_frame            captured           [$];
+  hg_pcap_writer      pcap;
+
+  state_e             state;
+  int                 preamble_count;
+  hg_bytes_t          bytes;
+  hg_frame            current;
+  longint unsigned    position;
+  longint unsigned    terminate_position;
+  bit                 had_terminate;
+
+  int unsigned        frames;
+  int                 short_gaps;
+  int                 stray_characters;
+
+  function new(int port_index, virtual hg_xgmii_if port_vif);
+    port = port_index;
+    vif  = port_vif;
+  endfunction
+
+  function void finish_frame(bit error_char);
+    hg_frame frame;
+    if (error_char) begin
+      frame = new(bytes);
+      frame.error_char = 1'b1;
+      frame.fcs_ok = 1'b0;
+    end else if (bytes.size() < 4) begin
+      frame = new(bytes);
+      frame.fcs_ok = 1'b0;
+    end else begin
+      hg_bytes_t body = bytes[0:bytes.size()-5];
+      bit [31:0] fcs = crc32(body, body.size());
+      frame = new(body);
+      frame.fcs_ok = fcs == {bytes[$], bytes[$-1], bytes[$-2], bytes[$-3]};
+    end
+    frame.egress = port;
+    frame.start_time = current.start_time;
+    frame.start_lane = current.start_lane;
+    frames++;
+    if (pcap != null) pcap.write(frame);
+    if (sink != null) sink.egress_captured(frame);
+  endfunction
+
+  task run();
+    forever begin
+      @(negedge vif.clk);
+      if ((state != Preamble && state != Data && vif.c == 8'hff && vif.d == {8{8'h07}})) begin
+        position += 8;
+        continue;
+      end
+      for (int lane = 0; lane < 8; lane++) begin
+        bit                    control = vif.c[lane];
+        bit              [7:0] value = vif.d[8*lane+:8];
+        longint unsigned       here = position + lane;
+        case (state)
+          Idle, Errored: begin
+            if (control && value == 8'hfb) begin
+              if (lane != 0 && lane != 4) stray_characters++;
+              if (state == Idle && had_terminate && here - terminate_position < 9) short_gaps++;
+              current = new(bytes);
+              current.start_lane = lane;
+              current.start_time = $realtime - vif.period / 2.0 + 800.0 * lane;
+              bytes.delete();
+              preamble_count = 0;
+              state = Preamble;
+            end else if (!(control && (value == 8'h07 || value == 8'hfe))) begin
+              stray_characters++;
+            end
+          end
+          Preamble: begin
+            if (!control && preamble_count < 6 && value == 8'h55) preamble_count++;
+            else if (!control && preamble_count == 6 && value == 8'hd5) state = Data;
+            else if (control && value == 8'hfe) begin
+              finish_frame(1'b1);
+              had_terminate = 1'b0;
+              state = Errored;
+            end else begin
+              stray_characters++;
+              state = Idle;
+            end
+          end
+          default: begin
+            if (!control) bytes.push_back(value);
+            else if (value == 8'hfd) begin
+              finish_frame(1'b0);
+              terminate_position = here;
+              had_terminate = 1'b1;
+              state = Idle;
+            end else begin
+              finish_frame(1'b1);
+              had_terminate = 1'b0;
+              state = Errored;
+            end
+          end
+        endcase
+      end
+      position += 8;
+    end
+  endtask
+endclass

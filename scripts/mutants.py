@@ -1,0 +1,181 @@
+#!/usr/bin/env python3
+"""Draw and run one-line RTL mutants (deliberate test bugs, applied to copies)."""
+
+import argparse
+import concurrent.futures
+import csv
+import os
+import random
+import re
+import shutil
+import subprocess
+import sys
+import tempfile
+
+FIELDS = ["id", "unit", "kind", "file", "line", "operator", "old", "new", "test", "waiver"]
+
+# fixed operator list: name, pattern, replacement
+OPERATORS = [
+    ("eq-to-ne", r"==", "!="),
+    ("ne-to-eq", r"!=", "=="),
+    ("and-to-or", r"&&", "||"),
+    ("or-to-and", r"\|\|", "&&"),
+    ("lt-to-le", r"(?<=\s)<(?=\s)", "<="),
+    ("gt-to-ge", r"(?<=\s)>(?=\s)", ">="),
+    ("plus-to-minus", r"(?<=\s)\+(?=\s)", "-"),
+    ("minus-to-plus", r"(?<=\s)-(?=\s)", "+"),
+    ("true-to-false", r"1'b1", "1'b0"),
+    ("false-to-true", r"1'b0", "1'b1"),
+    ("drop-not", r"!(?=[A-Za-z_(])", ""),
+    ("drop-invert", r"~(?=[A-Za-z_(])", ""),
+]
+
+CONTROL = re.compile(r"\bif\s*\(|\bcase\s*\(|valid|ready|state|grant|full|empty|busy|done|_d\s*=")
+SKIP = re.compile(
+    r"^\s*(//|`|input|output|logic|localparam|parameter|typedef|import|module|endmodule|"
+    r"function|endfunction|begin|end\b|else\s*begin|\.|\)|\(|for\s*\(|genvar)"
+)
+
+
+def candidates(path):
+    rows = []
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            # reset conditions are left out: inverting one is caught by anything
+            if SKIP.match(text) or "HG_" in text or "rst_n" in text or not text.strip():
+                continue
+            code = text.split("//")[0]
+            if any(re.search(pattern, code) for _, pattern, _ in OPERATORS):
+                kind = "control" if CONTROL.search(code) else "data"
+                rows.append((path, number, kind, text.rstrip("\n")))
+    return rows
+
+
+def shuf(lines, count, seed):
+    # the draw is made by shuf with a seeded random source, so it can be repeated
+    with tempfile.NamedTemporaryFile("wb", delete=False) as source:
+        source.write(random.Random(seed).randbytes(1 << 16))
+    with tempfile.NamedTemporaryFile("w", delete=False) as listing:
+        listing.write("\n".join(lines) + "\n")
+    result = subprocess.run(
+        ["shuf", "-n", str(count), f"--random-source={source.name}", listing.name],
+        check=True, capture_output=True, text=True)
+    os.unlink(source.name)
+    os.unlink(listing.name)
+    return [line for line in result.stdout.splitlines() if line]
+
+
+def draw(args):
+    table = read_table(args.table)
+    taken = {(row["file"], row["line"]) for row in table}
+    pool = []
+    for path in args.files:
+        pool += [row for row in candidates(path) if (row[0], str(row[1])) not in taken]
+    rng = random.Random(args.seed)
+    next_id = 1 + max([int(row["id"][1:]) for row in table] or [0])
+    added = []
+    control = (args.count + 1) // 2 if args.control is None else args.control
+    for kind, count in (("control", control), ("data", args.count - control)):
+        keyed = [f"{index}" for index, row in enumerate(pool) if row[2] == kind]
+        for index in shuf(keyed, count, args.seed + len(kind)):
+            path, number, _, text = pool[int(index)]
+            applicable = [op for op in OPERATORS if re.search(op[1], text.split("//")[0])]
+            name, pattern, replacement = rng.choice(applicable)
+            mutated = re.sub(pattern, replacement, text, count=1)
+            added.append({
+                "id": f"M{next_id:02d}", "unit": args.unit, "kind": kind, "file": path,
+                "line": str(number), "operator": name, "old": text.strip(),
+                "new": mutated.strip(), "test": args.test, "waiver": "",
+            })
+            next_id += 1
+    write_table(args.table, table + added)
+    for row in added:
+        print(f"{row['id']} {row['file']}:{row['line']} {row['operator']}")
+
+
+def read_table(path):
+    if not os.path.exists(path):
+        return []
+    with open(path) as handle:
+        lines = [line for line in handle if not line.startswith("#")]
+    return list(csv.DictReader(lines, delimiter="\t"))
+
+
+def write_table(path, rows):
+    with open(path, "w") as handle:
+        handle.write("# deliberate test bugs: each row is applied to a copy of the tree, never to rtl/\n")
+        writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def run_one(row, root, work):
+    copy = os.path.join(work, row["id"])
+    shutil.rmtree(copy, ignore_errors=True)
+    shutil.copytree(root, copy, ignore=shutil.ignore_patterns("build", ".git"))
+    path = os.path.join(copy, row["file"])
+    with open(path) as handle:
+        lines = handle.readlines()
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        return row["id"], "line-gone"
+    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + row["new"] + "\n"
+    with open(path, "w") as handle:
+        handle.writelines(lines)
+    log = os.path.join(work, row["id"] + ".log")
+    with open(log, "w") as output:
+        build = subprocess.run(["make", "-C", copy, "mutant-build", f"TEST={row['test']}",
+                                f"HG_ROOT={copy}"], stdout=output, stderr=subprocess.STDOUT)
+        if build.returncode != 0:
+            return row["id"], "no-build"
+        result = subprocess.run(["make", "-C", copy, "mutant-run", f"TEST={row['test']}",
+                                 f"HG_ROOT={copy}"], stdout=output, stderr=subprocess.STDOUT)
+    shutil.rmtree(copy, ignore_errors=True)
+    return row["id"], "killed" if result.returncode != 0 else "survived"
+
+
+def run(args):
+    root = os.path.abspath(".")
+    work = os.path.join(root, "build", "mutants")
+    os.makedirs(work, exist_ok=True)
+    rows = read_table(args.table)
+    if not rows:
+        print("no mutants in table")
+        return 1
+    waived = {row["id"] for row in rows if row["waiver"]}
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        for mutant, status in pool.map(lambda row: run_one(row, root, work), rows):
+            results[mutant] = status
+            print(f"{mutant} {status}", flush=True)
+    failed = [m for m, s in results.items() if s != "killed" and m not in waived]
+    killed = sum(1 for s in results.values() if s == "killed")
+    print(f"mutants: {killed} killed of {len(rows)}, waived {len(waived)}")
+    print(f"{killed} passed, {len(failed)} failed")
+    return 1 if failed else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("--table", required=True)
+    draw_parser.add_argument("--unit", required=True)
+    draw_parser.add_argument("--count", type=int, required=True)
+    draw_parser.add_argument("--test", required=True)
+    draw_parser.add_argument("--control", type=int)
+    draw_parser.add_argument("--seed", type=int, default=2026)
+    draw_parser.add_argument("files", nargs="+")
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--table", required=True)
+    run_parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
