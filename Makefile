@@ -16,10 +16,11 @@ all: lint elab test
 
 ci: lint elab test mutants
 
-# lint: Verilator -Wall and slang on the shipped build
+# lint: Verilator -Wall and slang's default warnings on the shipped build,
+# warnings as errors; waivers sit in the RTL next to the line with a reason
 lint:
 	$(VERILATOR) --lint-only -Wall -f $(TOP_F) --top-module hg_top
-	$(SLANG) -f $(TOP_F) --top hg_top -Weverything -Wno-unused-but-set-variable -q
+	$(SLANG) -f $(TOP_F) --top hg_top -Werror -q
 
 # elab: Yosys reads the whole design and rejects latches, loops and bad nets
 elab:
@@ -52,3 +53,4 @@ clean:
 	rm -rf $(BUILD)
 
 include dv/tests.mk
+include syn/synth.mk

@@ -86,7 +86,9 @@ module hg_async_fifo #(
   // storage, with the mark bit on top when marks are counted
   localparam int unsigned STORE_W = MARK_COUNT ? WIDTH + 1 : WIDTH;
 
-  logic [STORE_W-1:0] storage_q    [DEPTH];
+  // a packed array of flops, written on the write clock and read on the
+  // read clock, so it must never be mapped onto a single-clock memory
+  logic [DEPTH-1:0][STORE_W-1:0] storage_q;
   logic [STORE_W-1:0] store_word;
 
   logic [  PTR_W-1:0] wr_bin_q;

@@ -1,30 +1,228 @@
 module hg_ram_1r1w #(
-  parameter int unsigned DEPTH = 1024,
-  parameter int unsigned WIDTH = 32,
-  localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned DEPTH  = 1024,
+    parameter  int unsigned WIDTH  = 32,
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-  input  logic              clk_i,
-  input  logic              wr_en_i,
-  input  logic [ADDR_W-1:0] wr_addr_i,
-  input  logic [WIDTH-1:0]  wr_data_i,
-  input  logic              rd_en_i,
-  input  logic [ADDR_W-1:0] rd_addr_i,
-  output logic [WIDTH-1:0]  rd_data_o
+    input  logic              clk_i,
+    input  logic              wr_en_i,
+    input  logic [ADDR_W-1:0] wr_addr_i,
+    input  logic [ WIDTH-1:0] wr_data_i,
+    input  logic              rd_en_i,
+    input  logic [ADDR_W-1:0] rd_addr_i,
+    output logic [ WIDTH-1:0] rd_data_o
 );
 
   `include "hg_assert.svh"
 
-  // behavioral model: registered read data, a read of the address being
-  // written returns the old word
-  logic [WIDTH-1:0] mem [DEPTH];
+  // registered read data, a read of the address being written returns the
+  // old word
+  logic [WIDTH-1:0] mem[DEPTH];
 
-  always_ff @(posedge clk_i) begin
-    if (wr_en_i) begin
-      mem[wr_addr_i] <= wr_data_i;
+  // Only the layout flow defines HG_RAM_MACROS. Elaboration checks and
+  // proofs also read this file with SYNTHESIS defined, and they keep the
+  // behavioral model because they have no macro views.
+`ifdef HG_RAM_MACROS
+  // ASAP7 register file macros, 1R1W with a bit write mask
+  localparam int unsigned MACRO_KINDS = 3;
+  localparam int unsigned MAX_FLOP_BITS = 4096;
+
+  function automatic int unsigned macro_depth(int unsigned kind);
+    case (kind)
+      0: return 128;
+      1: return 64;
+      default: return 32;
+    endcase
+  endfunction
+
+  function automatic int unsigned macro_width(int unsigned kind);
+    return (kind == 2) ? 46 : 64;
+  endfunction
+
+  // cell area in units of 0.001 um2
+  function automatic int unsigned macro_area(int unsigned kind);
+    case (kind)
+      0: return 275188;
+      1: return 229324;
+      default: return 82413;
+    endcase
+  endfunction
+
+  // Narrow words are packed several to a macro line and written through the
+  // bit mask, which saves most of the macros of a deep narrow RAM.
+  function automatic int unsigned fold(int unsigned kind);
+    int unsigned line_width = macro_width(kind);
+    int unsigned words = 1;
+    while (2 * words * WIDTH <= line_width && words < DEPTH) begin
+      words = 2 * words;
     end
-    if (rd_en_i) begin
-      rd_data_o <= mem[rd_addr_i];
+    return words;
+  endfunction
+
+  function automatic int unsigned tile_rows(int unsigned kind);
+    int unsigned lines = (DEPTH + fold(kind) - 1) / fold(kind);
+    return (lines + macro_depth(kind) - 1) / macro_depth(kind);
+  endfunction
+
+  function automatic int unsigned tile_columns(int unsigned kind);
+    return (fold(kind) * WIDTH + macro_width(kind) - 1) / macro_width(kind);
+  endfunction
+
+  function automatic int unsigned macro_cost(int unsigned kind);
+    return tile_rows(kind) * tile_columns(kind) * macro_area(kind);
+  endfunction
+
+  function automatic int unsigned cheapest_kind();
+    int unsigned best = 0;
+    for (int unsigned kind = 1; kind < MACRO_KINDS; kind++) begin
+      if (macro_cost(kind) < macro_cost(best)) begin
+        best = kind;
+      end
+    end
+    return best;
+  endfunction
+
+  localparam bit USE_MACROS = (DEPTH * WIDTH > MAX_FLOP_BITS);
+`else
+  localparam bit USE_MACROS = 1'b0;
+`endif
+
+  if (!USE_MACROS) begin : g_flops
+    always_ff @(posedge clk_i) begin
+      if (wr_en_i) begin
+        mem[wr_addr_i] <= wr_data_i;
+      end
+      if (rd_en_i) begin
+        rd_data_o <= mem[rd_addr_i];
+      end
     end
   end
+
+`ifdef HG_RAM_MACROS
+  if (USE_MACROS) begin : g_macros
+    localparam int unsigned KIND = cheapest_kind();
+    localparam int unsigned MACRO_DEPTH = macro_depth(KIND);
+    localparam int unsigned MACRO_WIDTH = macro_width(KIND);
+    localparam int unsigned FOLD = fold(KIND);
+    localparam int unsigned ROWS = tile_rows(KIND);
+    localparam int unsigned COLUMNS = tile_columns(KIND);
+    localparam int unsigned LANE_BITS = $clog2(FOLD);
+    localparam int unsigned LANE_W = (FOLD > 1) ? LANE_BITS : 1;
+    localparam int unsigned SLOT_W = $clog2(MACRO_DEPTH);
+    localparam int unsigned TILE_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int unsigned LINE_W = COLUMNS * MACRO_WIDTH;
+
+    // address split: lane within a line, slot within a macro, tile row
+    logic [ADDR_W-1:0] wr_line_addr;
+    logic [ADDR_W-1:0] rd_line_addr;
+    logic [LANE_W-1:0] wr_lane;
+    logic [LANE_W-1:0] rd_lane;
+    logic [SLOT_W-1:0] wr_slot;
+    logic [SLOT_W-1:0] rd_slot;
+    logic [TILE_W-1:0] wr_tile;
+    logic [TILE_W-1:0] rd_tile;
+
+    assign wr_line_addr = wr_addr_i >> LANE_BITS;
+    assign rd_line_addr = rd_addr_i >> LANE_BITS;
+    assign wr_lane = LANE_W'(wr_addr_i) & LANE_W'(FOLD - 1);
+    assign rd_lane = LANE_W'(rd_addr_i) & LANE_W'(FOLD - 1);
+    assign wr_slot = SLOT_W'(wr_line_addr);
+    assign rd_slot = SLOT_W'(rd_line_addr);
+    assign wr_tile = TILE_W'(wr_line_addr >> SLOT_W);
+    assign rd_tile = TILE_W'(rd_line_addr >> SLOT_W);
+
+    // write line and mask
+    logic [LINE_W-1:0] wr_line;
+    logic [LINE_W-1:0] wr_mask;
+
+    always_comb begin
+      wr_line = '0;
+      wr_mask = '0;
+      for (int unsigned lane = 0; lane < FOLD; lane++) begin
+        wr_line[lane*WIDTH+:WIDTH] = wr_data_i;
+        if (32'(wr_lane) == lane) begin
+          wr_mask[lane*WIDTH+:WIDTH] = '1;
+        end
+      end
+    end
+
+    // read select, held with the macro outputs while no read is made
+    logic [TILE_W-1:0] rd_tile_q;
+    logic [LANE_W-1:0] rd_lane_q;
+
+    always_ff @(posedge clk_i) begin
+      if (rd_en_i) begin
+        rd_tile_q <= rd_tile;
+        rd_lane_q <= rd_lane;
+      end
+    end
+
+    logic [LINE_W-1:0] rd_lines[2**TILE_W];
+    logic [LINE_W-1:0] rd_line;
+
+    for (genvar row = 0; row < 2 ** TILE_W; row++) begin : g_row
+      if (row < ROWS) begin : g_used
+        logic wr_en;
+        logic rd_en;
+
+        assign wr_en = wr_en_i && (wr_tile == TILE_W'(row));
+        assign rd_en = rd_en_i && (rd_tile == TILE_W'(row));
+
+        for (genvar column = 0; column < COLUMNS; column++) begin : g_column
+          if (KIND == 0) begin : g_128x64
+            fakeregfile_128x64 u_macro (
+                .wclk     (clk_i),
+                .wen_in   (wr_en),
+                .waddr_in (wr_slot),
+                .wdata_in (wr_line[column*MACRO_WIDTH+:MACRO_WIDTH]),
+                .wmask_in (wr_mask[column*MACRO_WIDTH+:MACRO_WIDTH]),
+                .rclk     (clk_i),
+                .ren_in   (rd_en),
+                .raddr_in (rd_slot),
+                .rdata_out(rd_lines[row][column*MACRO_WIDTH+:MACRO_WIDTH])
+            );
+          end else if (KIND == 1) begin : g_64x64
+            fakeregfile_64x64 u_macro (
+                .wclk     (clk_i),
+                .wen_in   (wr_en),
+                .waddr_in (wr_slot),
+                .wdata_in (wr_line[column*MACRO_WIDTH+:MACRO_WIDTH]),
+                .wmask_in (wr_mask[column*MACRO_WIDTH+:MACRO_WIDTH]),
+                .rclk     (clk_i),
+                .ren_in   (rd_en),
+                .raddr_in (rd_slot),
+                .rdata_out(rd_lines[row][column*MACRO_WIDTH+:MACRO_WIDTH])
+            );
+          end else begin : g_32x46
+            fakeregfile_32x46 u_macro (
+                .wclk     (clk_i),
+                .wen_in   (wr_en),
+                .waddr_in (wr_slot),
+                .wdata_in (wr_line[column*MACRO_WIDTH+:MACRO_WIDTH]),
+                .wmask_in (wr_mask[column*MACRO_WIDTH+:MACRO_WIDTH]),
+                .rclk     (clk_i),
+                .ren_in   (rd_en),
+                .raddr_in (rd_slot),
+                .rdata_out(rd_lines[row][column*MACRO_WIDTH+:MACRO_WIDTH])
+            );
+          end
+        end
+      end else begin : g_unused
+        assign rd_lines[row] = '0;
+      end
+    end
+
+    // output select
+    assign rd_line = rd_lines[rd_tile_q];
+
+    always_comb begin
+      rd_data_o = rd_line[WIDTH-1:0];
+      for (int unsigned lane = 1; lane < FOLD; lane++) begin
+        if (32'(rd_lane_q) == lane) begin
+          rd_data_o = rd_line[lane*WIDTH+:WIDTH];
+        end
+      end
+    end
+  end
+`endif
 
 endmodule

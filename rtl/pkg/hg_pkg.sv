@@ -8,10 +8,11 @@ package hg_pkg;
 
   localparam int unsigned HG_CELLS = 8192;
   localparam int unsigned HG_CELL_W = 13;
+  // read by testbenches, which count cells from frame lengths
+  /* verilator lint_off UNUSEDPARAM */
   localparam int unsigned HG_CELL_BYTES = 64;
-  localparam int unsigned HG_BEATS_PER_CELL = 2;
+  /* verilator lint_on UNUSEDPARAM */
   localparam int unsigned HG_BEAT_W = 256;
-  localparam int unsigned HG_BEAT_BYTES = 32;
   localparam int unsigned HG_BEAT_ADDR_W = HG_CELL_W + 1;
   localparam int unsigned HG_ECC_BEAT_W = 288;
   localparam int unsigned HG_MAX_FRAME_CELLS = 144;
@@ -21,10 +22,8 @@ package hg_pkg;
   localparam int unsigned HG_STREAM_W = 12;
   localparam int unsigned HG_WAYS = 2;
   localparam int unsigned HG_BUCKETS = 512;
-  localparam int unsigned HG_BUCKET_W = 9;
   localparam int unsigned HG_BUCKET_ENTRIES = 4;
   localparam int unsigned HG_DISPATCH_ENTRIES = 1024;
-  localparam int unsigned HG_DISPATCH_W = 10;
 
   // frame limits in bytes, FCS included where the wire counts it
   localparam int unsigned HG_MIN_FRAME = 64;
@@ -34,7 +33,6 @@ package hg_pkg;
   localparam int unsigned HG_LEN_W = 14;
   localparam int unsigned HG_HEADER_BYTES = 22;
   localparam int unsigned HG_PREAMBLE_BYTES = 8;
-  localparam int unsigned HG_MIN_GAP_BYTES = 12;
   localparam int unsigned HG_MAX_GAP_BYTES = 15;
 
   // time constants
@@ -43,9 +41,7 @@ package hg_pkg;
   localparam int unsigned HG_CYCLE_NS_W = 30;
   localparam int unsigned HG_CYCLE_NUM_W = 32;
   localparam int unsigned HG_COUNT_W = 16;
-  localparam int unsigned HG_DISPATCH_LEAD_NS = 256;
   localparam int unsigned HG_FETCH_LATENCY_NS = 160;
-  localparam int unsigned HG_INIT_CYCLES_MAX = 8400;
 
   // 1e9 / 575e6 ns in 32 fractional bits
   localparam logic [63:0] HG_NOMINAL_INCREMENT = 64'h0000_0001_BD37_A6F5;

@@ -1,0 +1,48 @@
+export PLATFORM = asap7
+
+HG_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+HG_SYN := $(HG_ROOT)/syn
+
+# top module: the whole design unless UNIT names a unit
+UNIT ?=
+export DESIGN_NAME = $(if $(UNIT),$(UNIT),hg_top)
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+
+# sources
+HG_FILES := $(subst $${HG_ROOT},$(HG_ROOT),$(filter-out +incdir+%,$(file < $(HG_ROOT)/rtl/hg_top.f)))
+export VERILOG_INCLUDE_DIRS = $(HG_ROOT)/rtl/include
+ifeq ($(UNIT),)
+export VERILOG_FILES = $(HG_FILES)
+else
+# a unit reads the packages and its own file, and slang finds the
+# modules below it by name, so a unit builds while other files change
+export VERILOG_FILES = $(filter %_pkg.sv,$(HG_FILES)) $(wildcard $(HG_ROOT)/rtl/*/$(UNIT).sv)
+export SYNTH_SLANG_ARGS = --libext .sv $(addprefix -y ,$(wildcard $(HG_ROOT)/rtl/*/))
+endif
+export VERILOG_DEFINES = -D HG_RAM_MACROS
+export SDC_FILE = $(HG_SYN)/constraint.sdc
+export ABC_CLOCK_PERIOD_IN_PS = 1739
+
+# synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+# register file macros behind hg_ram_1r1w
+export ADDITIONAL_LEFS = $(addprefix $(PLATFORM_DIR)/lef/,fakeregfile_128x64.lef fakeregfile_64x64.lef fakeregfile_32x46.lef)
+export ADDITIONAL_LIBS = $(addprefix $(PLATFORM_DIR)/lib/NLDM/,fakeregfile_128x64.lib fakeregfile_64x64.lib fakeregfile_32x46.lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# layout
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.55
+export MACRO_PLACE_HALO = 2 2
+export TNS_END_PERCENT = 100

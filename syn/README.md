@@ -1,0 +1,119 @@
+# Synthesis and layout
+
+The design is built with the stock OpenROAD flow scripts on the ASAP7 PDK.
+One configuration (`config.mk`) and one constraint file (`constraint.sdc`)
+serve the whole design and every unit. The make variable `UNIT` selects the
+top module: left empty it is `hg_top`, otherwise it names a unit module such
+as `hg_policer`. The flow is found through `FLOW_HOME` (default
+`/opt/orfs/flow`).
+
+| Target | What it does | Results |
+|---|---|---|
+| `make synth` | synthesizes `hg_top` at full size and times the netlist at both corners | `build/syn/hg_top/` |
+| `make synth-unit UNIT=hg_policer` | the same for one unit as top | `build/syn/<unit>/` |
+| `make pnr` | runs the complete flow on each unit of `PNR_UNITS`, then checks router DRC and post-route slack | `build/syn/pnr/<unit>/` |
+
+The timing summary of a run is `reports/asap7/<top>/base/hg_timing_synth.rpt`
+below the result folder (`hg_timing_final.rpt` after layout). It gives the
+worst setup and hold slack at each corner, the worst register-to-register
+path at the slow corner and the detailed worst paths. After synthesis each
+figure is given twice, for the netlist as written and after pre-placement
+buffering (`repair_design -pre_placement`), because synthesis does not
+buffer nets that fan out to many macro pins. `NUM_CORES` defaults to 4.
+
+## Flow settings
+
+| Setting | Value | Reason |
+|---|---|---|
+| `SYNTH_HDL_FRONTEND` | `slang` | the RTL is SystemVerilog with packages and packed structs |
+| `SYNTH_ARGS` | `-noabc` | skips the generic ABC pass inside `synth`; the flow maps with its own timing-driven ABC run afterwards |
+| `ADDER_MAP_FILE` | empty | adders are left to ABC instead of the full-adder cells |
+| `CORNER`, `CORNERS` | `WC`, `WC BC` | slow corner for synthesis, both corners for timing |
+| `VERILOG_DEFINES` | `-D HG_RAM_MACROS` | maps large RAMs onto register file macros |
+| `MACRO_PLACE_HALO` | `2 2` | |
+| `GDS_ALLOW_EMPTY` | `fake.*` | the macros have no layout |
+
+`-noabc` was compared with the default on a probe of a registered 32-bit
+add, a 16x16 multiply and a 32-bit signed compare. Skipping the generic
+pass gave more setup slack on all three (608, 531 and 998 ps against 510,
+344 and 849 ps at the slow corner). With the platform's full-adder map the
+32-bit add was faster (1,133 ps of slack) but the multiply slower
+(438 ps), so the map is left empty, which matches the timing budgets of the
+RTL (about 1.1 ns for a 32-bit add at the slow corner).
+
+## Constraints
+
+| Clock | Port | Period |
+|---|---|---|
+| `core` | `clk_core_i` (units: `clk_i`) | 1,739 ps (575 MHz) |
+| `tx` | `clk_tx_i` | 6,400 ps (156.25 MHz) |
+| `rx0` to `rx7` | `clk_rx_i[n]` (MAC unit: `clk_rx_i`) | 6,400 ps each |
+
+The clocks form asynchronous groups. Every crossing goes through a
+gray-coded pointer or counter or through `hg_sync_cell`, so the tools do not
+time paths between groups, and the skew of a gray-coded bus is not checked.
+
+Every port other than a clock gets an input or output delay against the
+clock of its own domain. XGMII receive ports, `rst_rx_ni` and
+`rx_count_gray_o` belong to the receive clock of their port, XGMII transmit
+ports, `tx_count_i` and `rst_tx_ni` to the transmit clock, and all other
+ports to the core clock.
+
+| Delay | Fraction of the period |
+|---|---|
+| input, maximum | 0.20 |
+| input, minimum | 0.03 |
+| output, maximum | 0.20 |
+| output, minimum | -0.01 |
+
+Timing exceptions:
+
+| Exception | Reason |
+|---|---|
+| `set_clock_groups -asynchronous` over all clocks | every crossing is gray coded or synchronized |
+| `set_false_path -from` the reset ports of `hg_top` | the raw resets assert asynchronously and are released through `hg_reset_sync` |
+
+A unit's reset input comes from a reset synchronizer, so it is timed like
+data once the flow times recovery and removal.
+
+Before placement the reset nets are unbuffered and have the fanout of a
+whole unit, so only data pins are timed. `constraint.sdc` sets the OpenSTA
+variable `sta_recovery_removal_checks_enabled` to 0, which turns recovery
+and removal checks off wherever the file itself is read (synthesis and the
+post-synthesis reports). Asynchronous clear-to-output arcs are off by
+default in OpenSTA, so the reset nets do not reach data paths either. The
+flow writes its own copy of the constraints at the end of synthesis without
+the variable, so floorplan and later stages check recovery and removal on
+the buffered reset trees.
+
+## RAMs
+
+`rtl/common/hg_ram_1r1w.sv` keeps its behavioral model for simulation,
+elaboration and the proofs. With `HG_RAM_MACROS` defined, which only the
+layout flow does, a RAM of more than 4,096 bits is built from the ASAP7
+register files, which are 1R1W with a bit write mask. RAMs of 4,096 bits or
+less stay in flops. The wrapper picks the macro that gives the least total
+macro area, tiles it in depth and width, and packs narrow words several to a
+macro line through the write mask. A registered tile and lane select picks
+the output, so the read latency stays one cycle.
+
+| Macro | Words x bits | Area (um2) |
+|---|---|---|
+| `fakeregfile_128x64` | 128 x 64 | 275.2 |
+| `fakeregfile_64x64` | 64 x 64 | 229.3 |
+| `fakeregfile_32x46` | 32 x 46 | 82.4 |
+
+The PDK ships no simulation models of these macros. `models/` holds
+behavioral models for simulating a mapped wrapper or a synthesized netlist.
+They assume that read data holds while `ren_in` is low, that the write mask
+is active high, and that a read of the line being written returns the old
+line. Those three points are not given by the liberty view.
+
+The one-port `fakeram7` macros are not used, because a 1R1W RAM cannot be
+built from them without stalls.
+
+## Limits
+
+The full design is far above 40,000 cells, so `make pnr` takes the units one
+at a time rather than `hg_top`. About 30,000 cells route in an hour, and
+60,000 cells need about 18 GB.
