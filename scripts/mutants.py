@@ -2,15 +2,14 @@
 """Draw and run one-line RTL mutants (deliberate test bugs, applied to copies)."""
 
 import argparse
-import concurrent.futures
 import csv
 import os
 import random
 import re
-import shutil
 import subprocess
 import sys
 import tempfile
+import threading
 
 FIELDS = ["id", "unit", "kind", "file", "line", "operator", "old", "new", "test", "waiver"]
 
@@ -109,30 +108,46 @@ def write_table(path, rows):
         writer.writerows(rows)
 
 
-def run_one(row, root, work):
-    copy = os.path.join(work, row["id"])
-    shutil.rmtree(copy, ignore_errors=True)
-    shutil.copytree(root, copy, ignore=shutil.ignore_patterns("build", ".git"))
+def sync_tree(root, copy):
+    # the copy keeps its path and the times of unchanged files, so the C++
+    # that Verilator writes for unchanged modules is found again in ccache
+    subprocess.run(["rsync", "-a", "--delete", "--exclude", "build/", "--exclude", ".git/",
+                    root + "/", copy + "/"], check=True)
+
+
+def run_one(row, root, copy, log):
+    sync_tree(root, copy)
     path = os.path.join(copy, row["file"])
     with open(path) as handle:
         lines = handle.readlines()
     number = int(row["line"])
     if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        return row["id"], "line-gone"
+        return "line-gone"
     indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
     with open(path, "w") as handle:
         handle.writelines(lines)
-    log = os.path.join(work, row["id"] + ".log")
+    environment = dict(os.environ, OBJCACHE="ccache", CCACHE_DIR=os.path.join(root, "build", "ccache"))
     with open(log, "w") as output:
         build = subprocess.run(["make", "-C", copy, "mutant-build", f"TEST={row['test']}",
-                                f"HG_ROOT={copy}"], stdout=output, stderr=subprocess.STDOUT)
+                                f"HG_ROOT={copy}"], stdout=output, stderr=subprocess.STDOUT, env=environment)
         if build.returncode != 0:
-            return row["id"], "no-build"
+            return "no-build"
         result = subprocess.run(["make", "-C", copy, "mutant-run", f"TEST={row['test']}",
-                                 f"HG_ROOT={copy}"], stdout=output, stderr=subprocess.STDOUT)
-    shutil.rmtree(copy, ignore_errors=True)
-    return row["id"], "killed" if result.returncode != 0 else "survived"
+                                 f"HG_ROOT={copy}"], stdout=output, stderr=subprocess.STDOUT, env=environment)
+    return "killed" if result.returncode != 0 else "survived"
+
+
+def worker(index, queue, root, work, results):
+    copy = os.path.join(work, f"worker{index}")
+    while True:
+        try:
+            row = queue.pop(0)
+        except IndexError:
+            return
+        status = run_one(row, root, copy, os.path.join(work, row["id"] + ".log"))
+        results[row["id"]] = status
+        print(f"{row['id']} {row['unit']} {row['test']} {status}", flush=True)
 
 
 def run(args):
@@ -144,14 +159,18 @@ def run(args):
         print("no mutants in table")
         return 1
     waived = {row["id"] for row in rows if row["waiver"]}
+    # rows that share a test run in one worker, so each worker builds few benches
+    queue = sorted(rows, key=lambda row: (row["test"], row["id"]))
     results = {}
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        for mutant, status in pool.map(lambda row: run_one(row, root, work), rows):
-            results[mutant] = status
-            print(f"{mutant} {status}", flush=True)
-    failed = [m for m, s in results.items() if s != "killed" and m not in waived]
+    threads = [threading.Thread(target=worker, args=(index, queue, root, work, results))
+               for index in range(args.jobs)]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
+    failed = [m for m, s in sorted(results.items()) if s != "killed" and m not in waived]
     killed = sum(1 for s in results.values() if s == "killed")
-    print(f"mutants: {killed} killed of {len(rows)}, waived {len(waived)}")
+    print(f"mutants: {killed} killed of {len(rows)}, waived {len(waived)}, not killed: {' '.join(failed)}")
     print(f"{killed} passed, {len(failed)} failed")
     return 1 if failed else 0
 
@@ -169,7 +188,7 @@ def main():
     draw_parser.add_argument("files", nargs="+")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--table", required=True)
-    run_parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    run_parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 4))
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)

@@ -568,9 +568,18 @@ class hg_tests;
     env.bus.read(reg_ecc(0, 1), value);
     if (value != 0) tb_error("ECC_CLEAR left the uncorrectable count");
 
-    // the next multicast frame is clean
+    // a single-bit error is corrected and the frame leaves intact
+    env.bus.write(RegEccInject, 32'h0000_0000);
+    env.bus.write(RegEccInject, 32'h0000_0001);
     env.drivers[1].send(env.make_frame(stream_mac(51), 1, 700));
     env.host_driver.send(env.make_frame(stream_mac(51), HostPort, 300));
+    env.drain(50000000.0);
+    env.bus.read(reg_ecc(0, 0), value);
+    if (value == 0)
+      tb_error("ECC_CORR_COUNT of the buffer data is zero after a single-bit injection");
+    env.bus.read(RegIrqStatus, value);
+    if (!value[4])
+      tb_error($sformatf("IRQ_STATUS 0x%08x lacks ECC_CORR for the buffer data", value));
     finish_and_check('{50, 51});
   endtask
 
