@@ -12,40 +12,52 @@ module hg_pulse_sync #(
 
   `include "hg_assert.svh"
 
-  // the destination must sample each toggle level, so pulses come at most
-  // once per destination period
+  // The toggle is cleared only while both sides are in reset, so a reset of
+  // either side alone never moves it. When the destination releases first,
+  // the release is asynchronous to the source clock, which is safe because
+  // pulse_i is low while the source is in reset and the toggle holds.
+  logic toggle_rst_n;
   logic toggle_q;
-  logic toggle_seen;
-  logic toggle_seen_q;
 
-  always_ff @(posedge clk_src_i or negedge rst_src_ni) begin
-    if (!rst_src_ni) begin
+  assign toggle_rst_n = rst_src_ni || rst_dst_ni;
+
+  always_ff @(posedge clk_src_i or negedge toggle_rst_n) begin
+    if (!toggle_rst_n) begin
       toggle_q <= 1'b0;
     end else if (pulse_i) begin
       toggle_q <= !toggle_q;
     end
   end
 
+  // The upper bit marks a real sample of the toggle. After a destination
+  // reset the first real sample is taken as the reference and gives no
+  // pulse, so pulses sent while the destination was in reset are dropped.
+  logic [1:0] seen;
+  logic [1:0] seen_q;
+
   hg_sync_cell #(
-      .WIDTH (1),
+      .WIDTH (2),
       .STAGES(STAGES)
   ) u_toggle_sync (
       .clk_i (clk_dst_i),
       .rst_ni(rst_dst_ni),
-      .data_i(toggle_q),
-      .data_o(toggle_seen)
+      .data_i({1'b1, toggle_q}),
+      .data_o(seen)
   );
 
   always_ff @(posedge clk_dst_i or negedge rst_dst_ni) begin
     if (!rst_dst_ni) begin
-      toggle_seen_q <= 1'b0;
+      seen_q <= '0;
     end else begin
-      toggle_seen_q <= toggle_seen;
+      seen_q <= seen;
     end
   end
 
-  // A reset of either side alone can leave the two toggles unequal and give
-  // one extra pulse, so the user gates pulse_o with its own link state.
-  assign pulse_o = toggle_seen ^ toggle_seen_q;
+  // Each toggle level must last two destination periods to be sampled, so
+  // pulse_i may be high on consecutive cycles only while the source clock is
+  // below half the destination clock.
+  assign pulse_o = seen_q[1] && (seen[0] != seen_q[0]);
+
+  `HG_ASSERT(a_reference_kept, clk_dst_i, rst_dst_ni, seen_q[1] |-> seen[1])
 
 endmodule

@@ -32,7 +32,8 @@ module hg_mac
     input  hg_tx_word_t tx_word_i,
     output logic        tx_active_o,
     output logic        rx_dropped_o,
-    output logic        tx_late_o
+    output logic        tx_late_o,
+    output logic        tx_sent_o
 );
 
   `include "hg_assert.svh"
@@ -48,7 +49,6 @@ module hg_mac
   logic        rx_push_ready;
   hg_rx_word_t rx_push_word;
   logic        rx_dropped;
-  logic        rx_dropped_seen;
 
   hg_cycle_counter u_rx_counter (
       .clk_i       (clk_rx_i),
@@ -112,11 +112,8 @@ module hg_mac
       .pulse_i   (rx_dropped),
       .clk_dst_i (clk_core_i),
       .rst_dst_ni(rst_core_ni),
-      .pulse_o   (rx_dropped_seen)
+      .pulse_o   (rx_dropped_o)
   );
-
-  // gating with the fifo link drops the extra pulse a lone reset can cause
-  assign rx_dropped_o = rx_dropped_seen && rx_active_o;
 
   // transmit
   logic                         tx_fifo_active;
@@ -126,7 +123,7 @@ module hg_mac
   logic        [TX_LEVEL_W-1:0] tx_level;
   logic        [TX_LEVEL_W-1:0] tx_marks;
   logic                         tx_late;
-  logic                         tx_late_seen;
+  logic                         tx_sent;
 
   hg_async_fifo #(
       .WIDTH     ($bits(hg_tx_word_t)),
@@ -164,7 +161,8 @@ module hg_mac
       .marks_i      (tx_marks),
       .xgmii_txd_o  (xgmii_txd_o),
       .xgmii_txc_o  (xgmii_txc_o),
-      .late_o       (tx_late)
+      .late_o       (tx_late),
+      .sent_o       (tx_sent)
   );
 
   hg_pulse_sync u_tx_late_sync (
@@ -173,10 +171,17 @@ module hg_mac
       .pulse_i   (tx_late),
       .clk_dst_i (clk_core_i),
       .rst_dst_ni(rst_core_ni),
-      .pulse_o   (tx_late_seen)
+      .pulse_o   (tx_late_o)
   );
 
-  assign tx_late_o = tx_late_seen && tx_active_o;
+  hg_pulse_sync u_tx_sent_sync (
+      .clk_src_i (clk_tx_i),
+      .rst_src_ni(rst_tx_ni),
+      .pulse_i   (tx_sent),
+      .clk_dst_i (clk_core_i),
+      .rst_dst_ni(rst_core_ni),
+      .pulse_o   (tx_sent_o)
+  );
 
   // the receive fifo needs neither its level nor marks
   logic unused_rx_fill;

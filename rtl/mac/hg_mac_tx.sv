@@ -16,7 +16,8 @@ module hg_mac_tx
 
     output logic [63:0] xgmii_txd_o,
     output logic [ 7:0] xgmii_txc_o,
-    output logic        late_o
+    output logic        late_o,
+    output logic        sent_o
 );
 
   `include "hg_assert.svh"
@@ -139,6 +140,7 @@ module hg_mac_tx
   logic [ 7:0] chunk_ctrl;
   logic        chunk_ends;
   logic [ 2:0] chunk_term;
+  logic        chunk_sent;
   logic        pop;
 
   always_comb begin
@@ -154,6 +156,7 @@ module hg_mac_tx
     chunk_ctrl  = '1;
     chunk_ends  = 1'b0;
     chunk_term  = '0;
+    chunk_sent  = 1'b0;
     pop         = 1'b0;
     crc_valid   = 1'b0;
 
@@ -176,10 +179,12 @@ module hg_mac_tx
 
       TX_DATA: begin
         if (!word_held_q) begin
-          // underrun or reset: end the frame with /E/ /T/
+          // An underrun is still reported as sent to keep the egress port's
+          // count of outstanding frames in step. A reset cut is not.
           chunk_data = {{6{XGMII_IDLE}}, XGMII_TERMINATE, XGMII_ERROR};
           chunk_ends = 1'b1;
           chunk_term = 3'd1;
+          chunk_sent = fifo_active_i;
           state_d    = fifo_active_i ? TX_DISCARD : TX_IDLE;
         end else if (!word_q.eof) begin
           chunk_data  = word_q.data;
@@ -198,6 +203,7 @@ module hg_mac_tx
           if (end_term < 5'd8) begin
             chunk_ends = 1'b1;
             chunk_term = end_term[2:0];
+            chunk_sent = 1'b1;
             state_d    = TX_IDLE;
           end else begin
             state_d = TX_TAIL;
@@ -210,6 +216,7 @@ module hg_mac_tx
         chunk_ctrl = tail_ctrl_q;
         chunk_ends = 1'b1;
         chunk_term = tail_term_q;
+        chunk_sent = 1'b1;
         state_d    = TX_IDLE;
       end
 
@@ -249,13 +256,26 @@ module hg_mac_tx
   logic        out_offset;
   logic [63:0] txd_d;
   logic [ 7:0] txc_d;
+  logic        sent_high_d;
+  logic        sent_high_q;
+  logic        running_q;
 
   assign out_offset = start ? start_half[0] : offset_q;
   assign txd_d = out_offset ? {chunk_data[31:0], chunk_data_q} : chunk_data;
   assign txc_d = out_offset ? {chunk_ctrl[3:0], chunk_ctrl_q} : chunk_ctrl;
 
-  // the pins carry /E/ on every lane while the domain is in reset, so a
-  // frame cut by a transmit reset ends with an error at the receiver
+  // a terminate in the upper half of a shifted chunk reaches the pins a cycle later
+  assign sent_high_d = chunk_sent && out_offset && chunk_term[2];
+  assign sent_o = out_offset ? sent_high_q || (chunk_sent && !chunk_term[2]) : chunk_sent;
+
+  // The pin register has no reset, so a word launched before a reset stays
+  // on the pins for its whole cycle and a frame reported by sent_o is never
+  // cut. From the first edge in reset the pins carry /E/ on every lane.
+  always_ff @(posedge clk_i) begin
+    txd_q <= running_q ? txd_d : ERROR_WORD;
+    txc_q <= running_q ? txc_d : '1;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q         <= TX_IDLE;
@@ -265,8 +285,8 @@ module hg_mac_tx
       tail_ctrl_q     <= '1;
       chunk_data_q    <= IDLE_WORD[63:32];
       chunk_ctrl_q    <= '1;
-      txd_q           <= ERROR_WORD;
-      txc_q           <= '1;
+      sent_high_q     <= 1'b0;
+      running_q       <= 1'b0;
       deficit_q       <= '0;
       ready_half_q    <= -4'sd1;
       exact_deficit_q <= '0;
@@ -278,8 +298,8 @@ module hg_mac_tx
       tail_ctrl_q     <= tail_ctrl_d;
       chunk_data_q    <= chunk_data[63:32];
       chunk_ctrl_q    <= chunk_ctrl[7:4];
-      txd_q           <= txd_d;
-      txc_q           <= txc_d;
+      sent_high_q     <= sent_high_d;
+      running_q       <= 1'b1;
       deficit_q       <= deficit_d;
       ready_half_q    <= ready_half_d;
       exact_deficit_q <= exact_deficit_d;
@@ -302,5 +322,7 @@ module hg_mac_tx
   `HG_ASSERT(a_no_sof_inside_frame, clk_i, rst_ni, (state_q == TX_DATA) && pop |-> !word_i.sof)
   `HG_ASSERT(a_pop_only_valid, clk_i, rst_ni, pop |-> word_valid_i)
   `HG_ASSERT(a_deficit_bounded, clk_i, rst_ni, ready_half_q <= 4'sd5)
+  `HG_ASSERT(a_sent_high_shifted, clk_i, rst_ni, sent_high_q |-> out_offset)
+  `HG_ASSERT(a_sent_running, clk_i, rst_ni, sent_o |-> running_q)
 
 endmodule

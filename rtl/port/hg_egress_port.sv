@@ -56,6 +56,7 @@ module hg_egress_port
     output logic        [15:0] tx_user_o,
     input  logic               tx_active_i,
     input  logic               tx_late_i,
+    input  logic               tx_sent_i,
 
     output logic         eg_event_valid_o,
     input  logic         eg_event_ready_i,
@@ -70,6 +71,7 @@ module hg_egress_port
   localparam int unsigned BEATS = IS_HOST ? 8 : 4;
   localparam int unsigned CELL_SLOTS = 4;
   localparam int unsigned EVENTS = 4;
+  localparam int unsigned OUTSTANDING = 16;
   localparam int unsigned FRAME_BEAT_W = 9;
   localparam int unsigned LATE_W = 4;
   localparam int unsigned FIRST_WORD_CYCLES = 48;
@@ -126,6 +128,7 @@ module hg_egress_port
   logic           [CONTEXTS-1:0]                   ctx_released_q;
   logic           [CONTEXTS-1:0]                   ctx_sent_q;
 
+  logic                                            tx_live;
   logic                                            ready_q;
   logic                                            accept;
   logic                                            accept_skip;
@@ -141,7 +144,7 @@ module hg_egress_port
   // A launch needs an observed tx domain. A frame fetched while the domain
   // is in reset or not yet observed is drained like any frame during a reset.
   assign accept_launch = !IS_HOST && fetch_i.launch_valid;
-  assign accept_skip = fetch_i.discard || !tx_active_i || (accept_launch && !tx_obs_i.valid);
+  assign accept_skip = fetch_i.discard || !tx_live || (accept_launch && !tx_obs_i.valid);
   assign accept_last_byte = fetch_i.length - 1'b1;
 
   assign retire = retire_q != alloc_q
@@ -483,12 +486,15 @@ module hg_egress_port
   logic                              event_empty;
   logic                              event_full;
   logic           [$clog2(EVENTS):0] event_count;
-  logic                              event_room;
   logic                              tx_eof_held;
   logic                              event_reg;
   logic                              event_frame;
   hg_eg_kind_e                       event_frame_kind;
   logic                              event_late;
+  logic                              frame_end;
+  hg_eg_kind_e                       end_kind;
+  hg_len_t                           end_length;
+  logic                              end_room;
   logic           [      LATE_W-1:0] late_q;
 
   assign out_idx      = out_q[CTX_W-1:0];
@@ -497,15 +503,16 @@ module hg_egress_port
   assign out_beat_ok  = !tag_empty && (tag_head.broken || !beat_empty);
 
   assign tx_push      = tx_valid_o && tx_ready_i;
-  assign tx_cut       = tx_valid_q && !tx_active_i;
-  assign load_ok      = tx_active_i && (!tx_valid_q || tx_ready_i);
+  assign tx_cut       = tx_valid_q && !tx_live;
+  assign load_ok      = tx_live && (!tx_valid_q || tx_ready_i);
 
-  // An end-of-frame word holds an event slot from the cycle it is loaded, so
-  // its event can be written when it is pushed or cut in reset. Frames that
-  // end without a word wait for it, to keep the events in frame order.
+  // An end-of-frame word holds a place for its frame end from the cycle it is
+  // loaded, so the end can be written when the word is pushed or cut in
+  // reset. Frames that end without a word wait for it, to keep the ends in
+  // frame order.
   assign tx_eof_held  = tx_valid_q && tx_word_q.eof;
-  assign event_room   = 32'(event_count) + 32'(tx_eof_held) < EVENTS;
   assign event_reg    = tx_valid_q && tx_word_q.eof && (tx_push || tx_cut);
+  assign frame_end    = event_reg || event_frame;
 
   // outer tag and PCP rewrite on word 1 (frame bytes 8 to 15)
   logic [63:0] beat_word;
@@ -538,17 +545,17 @@ module hg_egress_port
         if (!out_frame) begin
           out_state_d = OUT_SEND;
         end else if (ctx_skip_q[out_idx]) begin
-          if (!tx_eof_held && event_room) begin
+          if (!tx_eof_held && end_room) begin
             event_frame      = 1'b1;
             event_frame_kind = ctx_discard_q[out_idx] ? HG_EG_TT_LATE : HG_EG_RESET_DROP;
             out_done         = 1'b1;
           end
-        end else if (!tx_active_i) begin
+        end else if (!tx_live) begin
           out_state_d = OUT_DROP;
         end else if ((!out_sof_q || out_start_ok) && out_beat_ok && load_ok) begin
           if (tag_head.broken || beat_head.error) begin
             // the frame ends here with no further data
-            if (event_room) begin
+            if (end_room) begin
               out_load       = 1'b1;
               out_word.eof   = 1'b1;
               out_word.error = 1'b1;
@@ -569,7 +576,7 @@ module hg_egress_port
             out_word.last_bytes = out_word.eof ? tag_head.last_bytes : 3'd7;
             out_word.data       = beat_word;
             if (out_pcp) out_word.data[55:53] = ctx_desc_q[out_idx].pcp;
-            if (!out_word.eof || event_room) begin
+            if (!out_word.eof || end_room) begin
               out_load  = 1'b1;
               stamp_pop = out_word.launch_valid;
               out_sof_d = 1'b0;
@@ -599,7 +606,7 @@ module hg_egress_port
           if (!tag_head.last) begin
             tag_pop  = 1'b1;
             beat_pop = !tag_head.broken;
-          end else if (!tx_eof_held && event_room && (!out_word.launch_valid || !stamp_empty)) begin
+          end else if (!tx_eof_held && end_room && (!out_word.launch_valid || !stamp_empty)) begin
             tag_pop     = 1'b1;
             beat_pop    = !tag_head.broken;
             stamp_pop   = out_word.launch_valid;
@@ -640,25 +647,69 @@ module hg_egress_port
   end
 
   // nothing reaches a transmitter or FIFO that is in reset
-  assign tx_valid_o = tx_valid_q && tx_active_i;
-  assign tx_word_o = tx_word_q;
-  assign tx_user_o = IS_HOST ? tx_user_q : '0;
+  assign tx_valid_o = tx_valid_q && tx_live;
+  assign tx_word_o  = tx_word_q;
+  assign tx_user_o  = IS_HOST ? tx_user_q : '0;
 
-  // counter events, frame ends first and late launches when a slot is free
-  assign event_late = !event_reg && !event_frame && !(out_load && out_word.eof) && event_room && late_q != '0;
-  assign event_push = event_reg || event_frame || event_late;
-
+  // frame ends
   always_comb begin
-    event_in.port   = PORT;
-    event_in.kind   = HG_EG_LATE_LAUNCH;
-    event_in.length = '0;
+    end_kind   = event_frame_kind;
+    end_length = ctx_length_q[out_idx];
     if (event_reg) begin
-      event_in.kind   = tx_cut ? HG_EG_RESET_DROP : tx_kind_q;
-      event_in.length = tx_length_q;
-    end else if (event_frame) begin
-      event_in.kind   = event_frame_kind;
-      event_in.length = ctx_length_q[out_idx];
+      end_kind   = tx_cut ? HG_EG_RESET_DROP : tx_kind_q;
+      end_length = tx_length_q;
     end
+  end
+
+  // The host port never drops a frame and counts it when it is pushed. A MAC
+  // port counts a pushed frame when the transmitter reports its end on the
+  // wire, or as RESET_DROP when the transmit FIFO goes inactive before that.
+  if (IS_HOST) begin : g_host_ends
+    logic unused_sent;
+
+    assign tx_live         = tx_active_i;
+    assign end_room        = 32'(event_count) + 32'(tx_eof_held) < EVENTS;
+    assign event_late      = !frame_end && !(out_load && out_word.eof) && end_room && late_q != '0;
+    assign event_push      = frame_end || event_late;
+    assign event_in.port   = PORT;
+    assign event_in.kind   = frame_end ? end_kind : HG_EG_LATE_LAUNCH;
+    assign event_in.length = frame_end ? end_length : '0;
+    assign unused_sent     = tx_sent_i;
+  end else begin : g_mac_ends
+    logic        [$clog2(OUTSTANDING):0] ends_count;
+    logic                                ends_valid;
+    logic                                ends_ready;
+    hg_eg_kind_e                         ends_kind;
+    hg_len_t                             ends_length;
+    logic                                unused_count;
+
+    hg_egress_outstanding #(
+        .FRAMES(OUTSTANDING)
+    ) u_outstanding (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .tx_active_i   (tx_active_i),
+        .tx_sent_i     (tx_sent_i),
+        .live_o        (tx_live),
+        .push_i        (frame_end),
+        .push_wait_i   (event_reg && !tx_cut),
+        .push_kind_i   (end_kind),
+        .push_length_i (end_length),
+        .count_o       (ends_count),
+        .event_valid_o (ends_valid),
+        .event_ready_i (ends_ready),
+        .event_kind_o  (ends_kind),
+        .event_length_o(ends_length)
+    );
+
+    assign end_room        = 32'(ends_count) + 32'(tx_eof_held) < OUTSTANDING;
+    assign ends_ready      = !event_full;
+    assign event_late      = !ends_valid && !event_full && late_q != '0;
+    assign event_push      = (ends_valid && !event_full) || event_late;
+    assign event_in.port   = PORT;
+    assign event_in.kind   = ends_valid ? ends_kind : HG_EG_LATE_LAUNCH;
+    assign event_in.length = ends_valid ? ends_length : '0;
+    assign unused_count    = ^event_count;
   end
 
   hg_egress_fifo #(
@@ -768,7 +819,7 @@ module hg_egress_port
   `HG_ASSERT(a_release_held, clk_i, rst_ni,
              release_valid_o && !release_ready_i |=> release_valid_o && $stable(release_o))
   `HG_ASSERT(a_tx_held, clk_i, rst_ni,
-             tx_valid_o && !tx_ready_i |=> !tx_active_i || (tx_valid_o && $stable(tx_word_o)))
+             tx_valid_o && !tx_ready_i |=> !tx_live || (tx_valid_o && $stable(tx_word_o)))
   `HG_ASSERT(a_event_held, clk_i, rst_ni,
              eg_event_valid_o && !eg_event_ready_i |=> eg_event_valid_o && $stable(eg_event_o))
 
@@ -811,7 +862,7 @@ module hg_egress_port
       latency_q     <= '0;
     end else if (latency_run_q) begin
       latency_q <= latency_q + 1'b1;
-      if (!tx_active_i || (tx_valid_o && tx_word_o.sof)) latency_run_q <= 1'b0;
+      if (!tx_live || (tx_valid_o && tx_word_o.sof)) latency_run_q <= 1'b0;
     end
   end
 

@@ -131,6 +131,7 @@ module hg_top
   logic [HG_PORTS-1:0][15:0]     tx_user;
   logic [HG_PORTS-1:0]           tx_active;
   logic [HG_PORTS-1:0]           tx_late;
+  logic [HG_PORTS-1:0]           tx_sent;
 
   hg_count_t [HG_MAC_PORTS-1:0]  rx_count_gray;
   logic [HG_MAC_PORTS-1:0]       rx_active;
@@ -161,7 +162,8 @@ module hg_top
         .tx_word_i       (tx_word[port]),
         .tx_active_o     (tx_active[port]),
         .rx_dropped_o    (rx_dropped[port]),
-        .tx_late_o       (tx_late[port])
+        .tx_late_o       (tx_late[port]),
+        .tx_sent_o       (tx_sent[port])
       );
       assign rx_active[port] = in_active[port];
     end else begin : g_unused
@@ -174,6 +176,7 @@ module hg_top
       assign tx_ready[port]      = 1'b0;
       assign tx_active[port]     = 1'b0;
       assign tx_late[port]       = 1'b0;
+      assign tx_sent[port]       = 1'b0;
     end
   end
 
@@ -205,6 +208,7 @@ module hg_top
   assign in_active[HG_HOST_PORT] = core_ready;
   assign tx_active[HG_HOST_PORT] = core_ready;
   assign tx_late[HG_HOST_PORT]   = 1'b0;
+  assign tx_sent[HG_HOST_PORT]   = 1'b0;
 
   // time base
   hg_timebus_t                 timebus;
@@ -579,6 +583,7 @@ module hg_top
         .tx_user_o           (tx_user[port]),
         .tx_active_i         (tx_active[port]),
         .tx_late_i           (tx_late[port]),
+        .tx_sent_i           (tx_sent[port]),
         .eg_event_valid_o    (eg_event_valid[port]),
         .eg_event_ready_i    (eg_event_ready[port]),
         .eg_event_o          (eg_event[port])
