@@ -163,6 +163,11 @@ the terminate character (0xFD). The last four bytes before it are the FCS.
 
 When several conditions hold, the one listed lowest in the table above is
 reported, except that ``FCS`` is reported only when no other condition holds.
+A control character other than the terminate ends the frame where it appears,
+and the bytes after it up to the next start are ignored. The receiver takes
+the last four bytes before the end of every frame as its FCS, so the stored
+and counted length of a frame that was cut or ended early is the number of
+bytes received less four.
 A frame with any receive error is dropped by admission and counted under the
 reason that matches its status.
 
@@ -205,7 +210,8 @@ core cycle with 60-byte frames.
 The host output delivers frames without FCS. ``tuser[11:0]`` holds the stream
 number and ``tuser[15:12]`` the ingress port (8 for the host), constant for the
 whole frame. ``tuser[16]`` is set on the ``tlast`` beat of a frame that ended
-with an error. Such a frame may be shorter than the original. The host output
+with an error. That beat carries no frame bytes (``tkeep`` is zero), and the
+frame may be shorter than the original. The host output
 never drops a frame because of back-pressure.
 
 Classification
@@ -393,7 +399,9 @@ the PCP field of that tag (bits 7:5 of byte 14) is replaced on egress. Nothing
 else in a frame is changed, except the correction field of sync frames.
 
 A double-bit error in a queue link discards the rest of that queue. The
-discarded frames are counted as ``QUEUE_DISCARD`` and their cells are lost.
+discarded frames are counted as ``QUEUE_DISCARD`` and their cells are lost
+until the next core reset. Their number is not known to the buffer, so they
+are not included in the lost-cell count.
 
 .. list-table:: Egress counter kinds
    :header-rows: 1
@@ -404,7 +412,8 @@ discarded frames are counted as ``QUEUE_DISCARD`` and their cells are lost.
      - Counted when
    * - 0
      - ``SENT``
-     - A frame was sent complete.
+     - A frame's terminate character reached the XGMII (the host output: the
+       frame was handed to the output).
    * - 1
      - ``ECC_ABORT``
      - A frame was ended with an error character for an uncorrectable buffer
@@ -414,7 +423,8 @@ discarded frames are counted as ``QUEUE_DISCARD`` and their cells are lost.
      - A TT frame was discarded because its target cycle had passed.
    * - 3
      - ``RESET_DROP``
-     - A frame was discarded or cut because the transmitter was in reset.
+     - A frame was discarded, or cut on the wire, because the transmitter was
+       in reset. Its stored length is counted as bytes.
    * - 4
      - ``LATE_LAUNCH``
      - A frame with a launch time started late (counted with zero bytes).

@@ -114,7 +114,9 @@ module hg_mac_tx
   logic [  1:0] fcs_lane;
 
   always_comb begin
-    end_bytes = 5'(word_q.last_bytes) + 5'd1;
+    // an error word carries no frame bytes, so the error character follows
+    // the last good byte
+    end_bytes = word_q.error ? 5'd0 : 5'(word_q.last_bytes) + 5'd1;
     end_term  = word_q.error ? end_bytes + 5'd1 : end_bytes + 5'd4;
     fcs_lane  = '0;
     for (int unsigned i = 0; i < 16; i++) begin

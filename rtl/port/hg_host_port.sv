@@ -203,7 +203,13 @@ module hg_host_port
   always_ff @(posedge clk_i) begin
     if (out_take) begin
       out_data_q <= out_word_i.data;
-      out_keep_q <= out_word_i.eof ? (8'hFF >> (3'd7 - out_word_i.last_bytes)) : 8'hFF;
+      if (out_word_i.eof && out_word_i.error) begin
+        out_keep_q <= '0;
+      end else if (out_word_i.eof) begin
+        out_keep_q <= 8'hFF >> (3'd7 - out_word_i.last_bytes);
+      end else begin
+        out_keep_q <= 8'hFF;
+      end
       out_last_q <= out_word_i.eof;
       out_user_q <= {out_word_i.eof && out_word_i.error, out_word_i.sof ? out_user_i : user_hold_q};
       if (out_word_i.sof) begin
