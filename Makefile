@@ -32,6 +32,7 @@ test: test-unit test-top
 test-unit:
 	$(MAKE) -C dv/unit/buffer
 	$(MAKE) -C dv/unit/classifier
+	$(MAKE) -C dv/unit/policer
 
 formal:
 	mkdir -p $(BUILD)/formal

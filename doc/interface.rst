@@ -163,11 +163,13 @@ the terminate character (0xFD). The last four bytes before it are the FCS.
 
 When several conditions hold, the one listed lowest in the table above is
 reported, except that ``FCS`` is reported only when no other condition holds.
-A control character other than the terminate ends the frame where it appears,
-and the bytes after it up to the next start are ignored. The receiver takes
-the last four bytes before the end of every frame as its FCS, so the stored
-and counted length of a frame that was cut or ended early is the number of
-bytes received less four.
+An idle (0x07) or start (0xFB) character inside a frame ends the frame where
+it appears, with ``CODE``, and the bytes after it up to the next start are
+ignored. Any other control character inside a frame, the error character
+included, marks the frame ``CODE`` and the frame runs on to its terminate. The
+receiver takes the last four bytes before the end of every frame as its FCS,
+so the stored and counted length of a frame that was cut or ended early is the
+number of bytes received less four.
 A frame with any receive error is dropped by admission and counted under the
 reason that matches its status.
 
@@ -343,7 +345,9 @@ reason, with its stored length as bytes. A frame whose key hit is also counted
 under its stream, as accepted or dropped.
 
 RC policing uses virtual scheduling per stream on the low 32 bits of the
-arrival time in ns, compared as signed 32-bit differences. A stream that is
+arrival time in continuous time (ns), compared as signed 32-bit differences,
+so a step or a setting of synchronized time does not change a verdict.
+``rc_interval`` plus ``rc_jitter`` must be below 2^30 ns. A stream that is
 idle conforms. Otherwise a frame conforms when its arrival is not earlier than
 ``next - rc_jitter``. A conforming frame sets ``next`` to the later of its
 arrival and ``next``, plus ``rc_interval``, and the stream stops being idle. A

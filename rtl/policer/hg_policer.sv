@@ -10,7 +10,7 @@ module hg_policer
     /* verilator lint_on SYNCASYNCNET */
     output logic init_done_o,
 
-    // only the synchronized flag and the low 32 bits of time are used here
+    // only the synchronized flag and the low 32 bits of continuous time are used
     /* verilator lint_off UNUSEDSIGNAL */
     input hg_timebus_t                      timebus_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -82,7 +82,8 @@ module hg_policer
 
   // arbitration, round robin over the ingress ports
   logic                       s1_valid_q;
-  // the PCP of the frame itself is not used, the stream record supplies it
+  // the stream record supplies the PCP, and policing needs only the low 32
+  // bits of continuous time
   /* verilator lint_off UNUSEDSIGNAL */
   hg_eof_rec_t                s1_rec_q;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -196,11 +197,11 @@ module hg_policer
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .init_done_o    (init_done),
-      .now_i          (timebus_i.now.ns[31:0]),
+      .now_i          (timebus_i.continuous_ns[31:0]),
       .sweep_urgent_o (sweep_urgent),
       .read_valid_i   (s1_advance),
       .read_stream_i  (s1_rec_q.stream),
-      .read_arrival_i (s1_rec_q.arrival.ns[31:0]),
+      .read_arrival_i (s1_rec_q.arrival.continuous_ns[31:0]),
       .read_jitter_i  (s1_stream.rc_jitter),
       .read_interval_i(s1_stream.rc_interval),
       .conform_o      (rc_conform),

@@ -26,7 +26,6 @@ module hg_rate_limiter
   localparam int unsigned LEVEL_W = 24;
   localparam int unsigned FRACTION_W = 16;
   localparam int unsigned RATE_W = 24;
-  localparam int unsigned WHOLE_W = RATE_W - FRACTION_W;
 
   typedef logic [LEVEL_W-1:0] level_t;
   typedef logic signed [LEVEL_W+1:0] wide_t;
@@ -53,26 +52,45 @@ module hg_rate_limiter
   end
 
   // buckets, one per bank and ingress port
+  logic   [1:0][HG_PORTS-1:0] enabled;
   level_t [1:0][HG_PORTS-1:0] level_q;
 
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
     for (genvar port = 0; port < HG_PORTS; port++) begin : g_port
-      hg_rate_cfg_t                  rate;
-      logic         [FRACTION_W-1:0] fraction_q;
-      logic                          carry_q;
-      logic         [     WHOLE_W:0] refill_q;
-      wide_t                         threshold_q;
-      logic         [  FRACTION_W:0] fraction_sum;
-      wide_t                         debit;
-      wide_t                         refilled;
-      wide_t                         topped;
-      wide_t                         level_d;
-      logic                          full;
-
-      assign rate = rate_i[bank][port];
-      assign fraction_sum = {1'b0, fraction_q} + {1'b0, rate.rate[FRACTION_W-1:0]};
-
       localparam logic BANK = (bank == 1);
+
+      hg_rate_cfg_t                  rate_q;
+      logic         [FRACTION_W-1:0] fraction_q;
+      wide_t                         threshold_q;
+      wide_t                         threshold_carry_q;
+      logic         [  FRACTION_W:0] fraction_sum;
+      logic                          carry;
+      wide_t                         debit;
+      wide_t                         whole;
+      wide_t                         refilled;
+      wide_t                         refilled_carry;
+      wide_t                         topped;
+      logic                          full;
+      wide_t                         level_d;
+      logic         [FRACTION_W-1:0] fraction_d;
+
+      // The configuration is registered together with the thresholds derived
+      // from it, so the bucket never sees one without the other. Reset leaves
+      // a full bucket of the largest size, which the first configured cycle
+      // cuts to burst.
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          rate_q            <= '{enable: 1'b1, rate: '0, burst: '1};
+          threshold_q       <= wide_t'(level_t'('1));
+          threshold_carry_q <= wide_t'(level_t'('1)) - wide_t'(1);
+        end else begin
+          rate_q <= rate_i[bank][port];
+          threshold_q <= wide_t'(rate_i[bank][port].burst)
+                       - wide_t'(rate_i[bank][port].rate[RATE_W-1:FRACTION_W]);
+          threshold_carry_q <= wide_t'(rate_i[bank][port].burst)
+                             - wide_t'(rate_i[bank][port].rate[RATE_W-1:FRACTION_W]) - wide_t'(1);
+        end
+      end
 
       always_comb begin
         debit = '0;
@@ -81,38 +99,52 @@ module hg_rate_limiter
         end
       end
 
-      // refill and cap are formed in parallel against a threshold computed a
-      // cycle ahead, which keeps the update to one adder deep
-      assign full     = wide_t'(level_q[bank][port]) >= threshold_q;
-      assign refilled = wide_t'(level_q[bank][port]) + wide_t'(refill_q) - debit;
-      assign topped   = wide_t'(rate.burst) - debit;
+      // both outcomes of the fraction carry are formed side by side, so the
+      // carry only selects between them
+      assign fraction_sum   = {1'b0, fraction_q} + {1'b0, rate_q.rate[FRACTION_W-1:0]};
+      assign carry          = fraction_sum[FRACTION_W];
+      assign whole          = wide_t'(rate_q.rate[RATE_W-1:FRACTION_W]);
+      assign refilled       = wide_t'(level_q[bank][port]) + whole - debit;
+      assign refilled_carry = wide_t'(level_q[bank][port]) + whole + wide_t'(1) - debit;
+      assign topped         = wide_t'(rate_q.burst) - debit;
 
       always_comb begin
-        level_d = full ? topped : refilled;
-        if (level_d < 0) begin
-          level_d = '0;
+        if (carry) begin
+          full = wide_t'(level_q[bank][port]) >= threshold_carry_q;
+        end else begin
+          full = wide_t'(level_q[bank][port]) >= threshold_q;
         end
-        if (!rate.enable) begin
-          level_d = wide_t'(rate.burst);
+      end
+
+      // a full bucket drops the fraction too, so it holds exactly burst bytes
+      always_comb begin
+        level_d    = carry ? refilled_carry : refilled;
+        fraction_d = fraction_sum[FRACTION_W-1:0];
+        if (full) begin
+          level_d    = topped;
+          fraction_d = '0;
+        end
+        if (level_d < 0) begin
+          level_d    = '0;
+          fraction_d = '0;
+        end
+        if (!rate_q.enable) begin
+          level_d    = wide_t'(rate_q.burst);
+          fraction_d = '0;
         end
       end
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           fraction_q          <= '0;
-          carry_q             <= 1'b0;
-          refill_q            <= '0;
-          threshold_q         <= '0;
           level_q[bank][port] <= '1;
         end else begin
-          fraction_q <= fraction_sum[FRACTION_W-1:0];
-          carry_q <= fraction_sum[FRACTION_W];
-          refill_q <= {1'b0, rate.rate[RATE_W-1:FRACTION_W]} + (WHOLE_W + 1)'(carry_q);
-          threshold_q         <= wide_t'(rate.burst) - wide_t'(rate.rate[RATE_W-1:FRACTION_W])
-                               - wide_t'(carry_q);
+          fraction_q          <= fraction_d;
           level_q[bank][port] <= level_t'(level_d);
         end
       end
+
+      assign enabled[bank][port] = rate_q.enable;
 
 `ifndef SYNTHESIS
       level_t burst_q;
@@ -121,7 +153,7 @@ module hg_rate_limiter
         if (!rst_ni) begin
           burst_q <= '1;
         end else begin
-          burst_q <= rate.burst;
+          burst_q <= rate_q.burst;
         end
       end
 
@@ -130,7 +162,7 @@ module hg_rate_limiter
     end
   end
 
-  assign query_pass_o    = !rate_i[query_bank_i][query_port_i].enable
+  assign query_pass_o    = !enabled[query_bank_i][query_port_i]
                         || (level_q[query_bank_i][query_port_i] >= level_t'(query_length_i));
   assign query_blocked_o = debit_q && debit_port_q == query_port_i && debit_bank_q == query_bank_i;
 

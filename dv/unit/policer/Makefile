@@ -1,0 +1,58 @@
+HG_ROOT ?= $(abspath $(CURDIR)/../../..)
+export HG_ROOT
+
+BUILD := $(HG_ROOT)/build/unit_policer
+SEED ?= 1
+JOBS ?= $(shell nproc)
+
+# the policer and the files it builds on, in design file list order
+DESIGN_FILES := $(subst $${HG_ROOT},$(HG_ROOT),$(shell cat $(HG_ROOT)/rtl/hg_top.f))
+POLICER := $(filter $(HG_ROOT)/rtl/policer/%,$(DESIGN_FILES))
+RTL := $(filter %/rtl/pkg/hg_pkg.sv %/rtl/common/hg_ram_1r1w.sv $(POLICER),$(DESIGN_FILES))
+TB := $(CURDIR)/hg_policer_tb.sv
+TB_INCLUDES := $(wildcard $(CURDIR)/*.svh)
+
+# random initial state for every flop and RAM word
+FLAGS := --binary --timing --assert -O2 --x-assign unique --x-initial unique \
+	-Wno-fatal -Wno-lint -Wno-style --top-module hg_policer_tb -j $(JOBS) \
+	+incdir+$(HG_ROOT)/rtl/include +incdir+$(CURDIR)
+
+# sixteen streams, so the sweep meets the streams in use often, and the
+# production size
+CONFIGS := small production
+small_PARAMS := -GSTREAMS=16
+production_PARAMS := -GSTREAMS=4096
+
+.PHONY: all build clean $(CONFIGS)
+
+all: $(CONFIGS)
+	@passed=0; failed=0; \
+	for config in $(CONFIGS); do \
+		line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)/$$config.log | tail -1); \
+		if [ -z "$$line" ]; then \
+			echo "$$config: stopped early, see $(BUILD)/$$config.log"; \
+			passed=$$((passed + $$(grep -c '^PASS ' $(BUILD)/$$config.log))); \
+			failed=$$((failed + $$(grep -c '^FAIL ' $(BUILD)/$$config.log) + 1)); \
+			continue; \
+		fi; \
+		passed=$$((passed + $$(echo $$line | cut -d' ' -f1))); \
+		failed=$$((failed + $$(echo $$line | cut -d' ' -f3))); \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	test $$failed -eq 0
+
+build: $(foreach config,$(CONFIGS),$(BUILD)/$(config)/Vhg_policer_tb)
+
+$(CONFIGS): %: $(BUILD)/%/Vhg_policer_tb
+	@cd $(BUILD) && $(BUILD)/$*/Vhg_policer_tb +verilator+seed+$(SEED) +verilator+rand+reset+2 \
+		+seed=$(SEED) > $*.log 2>&1; \
+		grep -E '^(PASS|FAIL|\[|%Error|[0-9]+ passed)' $*.log | grep -v '^\[[0-9]*\] [a-z_0-9]*$$' \
+		| head -60 | sed 's/^/$*: /'
+
+$(BUILD)/%/Vhg_policer_tb: $(RTL) $(TB) $(TB_INCLUDES)
+	@mkdir -p $(BUILD)/$*
+	verilator $(FLAGS) $($*_PARAMS) -Mdir $(BUILD)/$* $(RTL) $(TB) > $(BUILD)/$*/build.log 2>&1 \
+		|| (tail -30 $(BUILD)/$*/build.log; exit 1)
+
+clean:
+	rm -rf $(BUILD)
