@@ -48,7 +48,7 @@ mutant-build:
 	$(if $(filter unit-%,$(TEST)),$(MAKE) -C dv/unit/$(TEST:unit-%=%) build,$(MAKE) test-build)
 
 mutant-run:
-	$(if $(filter unit-%,$(TEST)),$(MAKE) -C dv/unit/$(TEST:unit-%=%) run,$(MAKE) test-$(TEST))
+	$(if $(filter unit-%,$(TEST)),$(MAKE) -C dv/unit/$(TEST:unit-%=%),$(MAKE) test-$(TEST))
 
 clean:
 	rm -rf $(BUILD)

@@ -26,7 +26,9 @@ CONFIGS := small production harness
 small_PARAMS := -GBUCKETS=8 -GSTREAMS=16
 production_PARAMS := -GBUCKETS=512 -GSTREAMS=4096
 
-.PHONY: all lint clean $(CONFIGS)
+.PHONY: all build lint clean $(CONFIGS)
+
+build: $(foreach config,$(CONFIGS),$(BUILD)/$(config)/Vtb)
 
 all: $(CONFIGS)
 	@passed=0; failed=0; \
