@@ -232,6 +232,49 @@ commands). A key that is not present is a miss. A stream's record is read from
 the stream table bank of the frame's epoch (the active bank when the frame
 arrives). The record holds:
 
+The table is a two-way cuckoo hash of 2 x 512 buckets with four entries
+each. The key K is 60 bits, the MAC address in K[59:12] (byte n of the
+address, byte 0 first on the wire, in K[12+8n+7:12+8n]) and the VID in
+K[11:0]. The bucket of K in way w is the low 9 bits of H_w(K), the remainder
+of K(x) x^16 modulo P_w(x) over GF(2), with P_0 = 0x8BB7 and P_1 = 0x1021 (a
+16-bit register cleared to zero, fed from K[59] down, without reflection or
+final inversion). An insertion takes a free entry of either bucket or moves
+up to 16 entries along a random path. A path that would revisit a bucket is
+abandoned and another tried. An insertion that finds no path is refused with
+``FULL`` and changes nothing. A key is present in one of its two buckets in
+every cycle, also while it is being moved, so lookups never miss a present
+key. Table commands use the table only in cycles without a lookup, so under a
+sustained lookup in every cycle a command waits.
+
+.. list-table:: Hash test vectors
+   :header-rows: 1
+   :widths: 30 10 15 15 15 15
+
+   * - MAC
+     - VID
+     - H_0
+     - H_1
+     - Bucket 0
+     - Bucket 1
+   * - 01:80:C2:00:00:0E
+     - 1
+     - 0x80A1
+     - 0x3217
+     - 161
+     - 23
+   * - 02:00:00:00:00:01
+     - 100
+     - 0xC07B
+     - 0x1DBF
+     - 123
+     - 447
+   * - FF:FF:FF:FF:FF:FF
+     - 4094
+     - 0xA0F2
+     - 0xFB4D
+     - 242
+     - 333
+
 .. list-table:: Stream record
    :header-rows: 1
    :widths: 20 10 70
