@@ -9,7 +9,8 @@ TEST_RAND_RESET ?= 2
 TEST_FILELIST ?= $(HG_ROOT)/rtl/hg_top.f
 
 TESTS := forwarding registers buffer_exhaustion throughput_random throughput_mix host_min_size \
-	reset_core reset_tx reset_rx ecc_multicast table_full stream_update rc_policing be_rate timestamps
+	reset_core reset_tx reset_rx ecc_multicast table_full stream_update rc_policing be_rate timestamps \
+	line_rate_64 line_rate_69 multicast_all class_order stream_rewrite queue_ecc mac_errors
 
 # protocols that tshark must find in a test's egress captures
 forwarding_PROTOCOLS := eth vlan ieee8021ad ip ipv6 arp udp tcp icmp

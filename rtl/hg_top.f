@@ -23,6 +23,7 @@ ${HG_ROOT}/rtl/port/hg_ingress_fifo.sv
 ${HG_ROOT}/rtl/port/hg_ingress_port.sv
 ${HG_ROOT}/rtl/port/hg_egress_fifo.sv
 ${HG_ROOT}/rtl/port/hg_egress_outstanding.sv
+${HG_ROOT}/rtl/port/hg_egress_wire.sv
 ${HG_ROOT}/rtl/port/hg_egress_port.sv
 ${HG_ROOT}/rtl/port/hg_host_port.sv
 ${HG_ROOT}/rtl/classifier/hg_cuckoo_pkg.sv

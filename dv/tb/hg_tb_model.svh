@@ -13,9 +13,22 @@ class hg_expect;
   bit               reset_drop_allowed;
   int               final_reason        = -1;
   real              arrival_ns;
+  realtime          queued_at;
+
+  // a frame that may see either of two records has one outcome for each,
+  // and only the one that was taken counts
+  hg_expect         alternative;
+  bit               optional;
+
+  // copies that a queue link error may discard
+  bit               discard_allowed;
 
   function bit droppable();
     return (allowed & ~16'(1 << ReasonForwarded)) != 0;
+  endfunction
+
+  function bit skippable();
+    return droppable() || abort_allowed || reset_drop_allowed || optional || discard_allowed;
   endfunction
 
   function int drop_reason();
@@ -53,6 +66,18 @@ class hg_model;
   real                   admission_latency_ns                                 = 120.0;
   real                   policer_margin_ns                                    = 60.0;
   bit                    quiet;
+  bit                    discard_allowed;
+
+  // frames that may see either record of one stream: those starting up to either_until
+  int                    either_stream                                        = -1;
+  realtime               either_until;
+  hg_stream_rec_t        either_old;
+  hg_stream_rec_t        either_new;
+
+  // matched outcomes and their start times per egress port, in departure order
+  bit                    record_departures;
+  hg_expect              departures           [AllPorts]          [       $];
+  realtime               departure_starts     [AllPorts]          [       $];
 
   hg_expect              expects              [       $];
   hg_expect              lists[int]                               [       $];
@@ -143,19 +168,26 @@ class hg_model;
     bit [11:0] vid;
     bit outer_tag;
     bit [59:0] key;
-    hg_stream_rec_t record;
     real end_ns;
 
     outcome.frame = frame;
     outcome.ingress = ingress;
+    outcome.queued_at = $realtime;
     outcome.arrival_ns = ns_at(frame.start_time);
     if (ingress == HostPort) begin
       while (data.size() < 60) data.push_back(8'h00);
       if (frame.host_bad) status = ReasonCode;
       end_ns = outcome.arrival_ns + data.size() / 8 * ns_per_cycle;
     end else begin
-      if (frame.bad_preamble || frame.before_ready) status = ReasonRxDropped;
-      else if (frame.code_error_at >= 0) status = ReasonCode;
+      if (frame.bad_preamble || frame.bad_sfd || frame.before_ready) status = ReasonRxDropped;
+      else if (frame.code_error_at >= 0) begin
+        status = ReasonCode;
+        // an idle or start character ends the frame, and its last four bytes
+        // before the character count as its FCS
+        if ((frame.code_char == 8'h07 || frame.code_char == 8'hfb) && frame.code_error_at >= 5
+            && frame.code_error_at < data.size())
+          data = data[0:frame.code_error_at-5];
+      end
       else if (data.size() + 4 > 9216) status = ReasonOversize;
       else if (data.size() < 60) status = ReasonRunt;
       else if (frame.bad_fcs) status = ReasonFcs;
@@ -177,17 +209,40 @@ class hg_model;
     outcome.stream = int'(keys[key]);
     if (status != ReasonForwarded) return outcome;
 
-    record = streams[active_bank][outcome.stream];
+    if (outcome.stream == either_stream && frame.start_time <= either_until) begin
+      hg_expect other = new();
+      other.frame = frame;
+      other.ingress = ingress;
+      other.queued_at = outcome.queued_at;
+      other.arrival_ns = outcome.arrival_ns;
+      other.length = outcome.length;
+      other.stream = outcome.stream;
+      other.allowed = outcome.allowed;
+      other.optional = 1'b1;
+      outcome.optional = 1'b1;
+      outcome.alternative = other;
+      admit(other, either_new, data, outer_tag, ingress, end_ns);
+      admit(outcome, either_old, data, outer_tag, ingress, end_ns);
+      return outcome;
+    end
+    admit(outcome, streams[active_bank][outcome.stream], data, outer_tag, ingress, end_ns);
+    return outcome;
+  endfunction
+
+  // checks after the lookup, then the copies into their queues
+  function void admit(hg_expect outcome, hg_stream_rec_t record, hg_bytes_t data, bit outer_tag,
+                      int ingress, real end_ns);
+    hg_frame frame = outcome.frame;
     outcome.queue = record.class_code % 8;
     if (!record.valid || record.port_mask == 0 || (record.class_code == ClassTt && record.port_mask[HostPort])) begin
       outcome.allowed = 16'(1 << ReasonStreamInvalid) | frame.allow_extra;
-      return outcome;
+      return;
     end
 
     if (record.class_code == ClassTt) begin
       if (data.size() + 4 > record.max_len) begin
         outcome.allowed = 16'(1 << ReasonTtLength) | frame.allow_extra;
-        return outcome;
+        return;
       end
     end else if (record.class_code >= ClassRc0) begin
       bit [31:0] arrival = 32'(longint'(outcome.arrival_ns));
@@ -197,7 +252,7 @@ class hg_model;
         outcome.allowed |= 16'(1 << ReasonRcPoliced);
         if (!near && !frame.allow_extra[ReasonForwarded]) begin
           outcome.allowed = 16'(1 << ReasonRcPoliced) | frame.allow_extra;
-          return outcome;
+          return;
         end
       end else begin
         if (rc_busy[outcome.stream] && near) outcome.allowed |= 16'(1 << ReasonRcPoliced);
@@ -212,7 +267,7 @@ class hg_model;
       margin = real'(be_rate[active_bank][ingress]) / 65536.0 * 200.0 + 2.0;
       if (be_enable[active_bank][ingress] && bucket[ingress] < real'(data.size()) - margin) begin
         outcome.allowed = 16'(1 << ReasonBeRate) | frame.allow_extra;
-        return outcome;
+        return;
       end
       if (be_enable[active_bank][ingress] && bucket[ingress] < real'(data.size()) + margin)
         outcome.allowed |= 16'(1 << ReasonBeRate);
@@ -222,6 +277,7 @@ class hg_model;
     if (buffer_may_drop) outcome.allowed |= 16'(1 << ReasonBuffer);
     outcome.abort_allowed = abort_allowed || reset_drop_allowed;
     outcome.reset_drop_allowed = reset_drop_allowed;
+    outcome.discard_allowed = discard_allowed;
     outcome.mask = record.port_mask;
     if (record.pcp_rewrite && outer_tag) data[14] = {record.pcp, data[14][4:0]};
     outcome.out_bytes = data;
@@ -229,7 +285,6 @@ class hg_model;
     for (int port = 0; port < AllPorts; port++) begin
       if (record.port_mask[port]) lists[list_key(port, ingress, outcome.queue)].push_back(outcome);
     end
-    return outcome;
   endfunction
 
   // the word that carries an error end may hold bytes that are not the frame's own,
@@ -264,8 +319,7 @@ class hg_model;
           end
           break;
         end
-        if (!candidate.droppable() && !candidate.abort_allowed && !candidate.reset_drop_allowed)
-          break;
+        if (!candidate.skippable()) break;
       end
     end
     if (best_index < 0) begin
@@ -286,6 +340,10 @@ class hg_model;
       hg_expect outcome = lists[best_key].pop_front();
       if (aborted) outcome.aborted[port] = 1'b1;
       else outcome.delivered[port] = 1'b1;
+      if (record_departures) begin
+        departures[port].push_back(outcome);
+        departure_starts[port].push_back(frame.start_time);
+      end
       if (port == HostPort && frame.stream != outcome.stream)
         tb_error($sformatf(
                  "host output tuser stream %0d, expected %0d", frame.stream, outcome.stream));
@@ -295,7 +353,10 @@ class hg_model;
 
   function int outstanding();
     int count = 0;
-    foreach (lists[key]) foreach (lists[key][i]) if (!lists[key][i].droppable()) count++;
+    foreach (lists[key])
+    foreach (lists[key][i])
+    if (!lists[key][i].droppable() && !lists[key][i].optional && !lists[key][i].discard_allowed)
+      count++;
     return count;
   endfunction
 
@@ -317,11 +378,16 @@ class hg_model;
     foreach (egress_count[p, k]) egress_count[p][k] = '{default: 0};
     stream_count.delete();
     foreach (expects[i]) begin
-      hg_expect outcome = expects[i];
+      hg_expect outcome = resolve(expects[i]);
       bit [8:0] seen = outcome.delivered | outcome.aborted;
+      bit [8:0] discarded = 9'h000;
       if (outcome.allowed[ReasonForwarded] && (seen == outcome.mask || outcome.reset_drop_allowed))
         outcome.final_reason = ReasonForwarded;
-      else if (seen == 0 && outcome.droppable()) outcome.final_reason = outcome.drop_reason();
+      else if (outcome.allowed[ReasonForwarded] && outcome.discard_allowed
+               && (seen & ~outcome.mask) == 0) begin
+        outcome.final_reason = ReasonForwarded;
+        discarded = outcome.mask & ~seen;
+      end else if (seen == 0 && outcome.droppable()) outcome.final_reason = outcome.drop_reason();
       else if (seen == 0) begin
         tb_error($sformatf(
                  "%s to ports 0x%03x never left the switch", outcome.frame.describe(), outcome.mask
@@ -343,7 +409,12 @@ class hg_model;
         stream_count[outcome.stream] = add_count(stream_count[outcome.stream], outcome.length,
                                                  outcome.final_reason != ReasonForwarded);
       end
+      expects[i].final_reason = outcome.final_reason;
       for (int port = 0; port < AllPorts; port++) begin
+        if (discarded[port])
+          egress_count[port][KindQueueDiscard] = add_count(
+              egress_count[port][KindQueueDiscard], 0, 1'b0
+          );
         if (outcome.delivered[port])
           egress_count[port][KindSent] = add_count(
               egress_count[port][KindSent], outcome.out_bytes.size(), 1'b0
@@ -357,6 +428,29 @@ class hg_model;
           );
       end
     end
+  endfunction
+
+  // the outcome of the record that the frame saw, judged by where its copies went
+  function hg_expect resolve(hg_expect outcome);
+    hg_expect other = outcome.alternative;
+    bit [8:0] seen_first;
+    bit [8:0] seen_other;
+    if (other == null) return outcome;
+    seen_first = outcome.delivered | outcome.aborted;
+    seen_other = other.delivered | other.aborted;
+    if (seen_first != 0 && seen_other != 0) begin
+      tb_error($sformatf(
+               "%s left under both records, on ports 0x%03x and 0x%03x",
+               outcome.frame.describe(),
+               seen_first,
+               seen_other
+               ));
+      return outcome;
+    end
+    if (seen_other != 0) return other;
+    if (seen_first != 0) return outcome;
+    if (outcome.allowed[ReasonForwarded] && !other.allowed[ReasonForwarded]) return other;
+    return outcome;
   endfunction
 
   // a core reset loses every frame inside the switch and clears the counters

@@ -771,6 +771,667 @@ class hg_tests;
     );
     finish_and_check('{100, 101, 102, 103, 104, 105, 106, 107});
   endtask
+
+  // all eight ports at line rate with frames of one length, in three permutations
+  task run_line_rate(int length);
+    int shifts[3] = '{1, 3, 6};
+    int frames_per_port;
+    int frames = 0;
+    int lost = 0;
+    real offered_min = 1.0e9;
+    real achieved_min = 1.0e9;
+    real total_min = 1.0e9;
+    string rates = "";
+    if (!$value$plusargs("FRAMES=%d", frames_per_port)) frames_per_port = 400;
+
+    // receive clocks up to 87.5 ppm slower than the transmit clock
+    foreach (rx_vif[port]) rx_vif[port].period = 6400.0 * (1.0 + 12.5e-6 * port);
+    add_port_streams();
+    foreach (shifts[s]) begin
+      real total = 0.0;
+      foreach (env.monitors[port]) env.monitors[port].reset_window();
+      for (int port = 0; port < 8; port++) begin
+        env.drivers[port].first_start = 0.0;
+        for (int i = 0; i < frames_per_port; i++)
+        env.drivers[port].send(env.make_frame(stream_mac(100 + (port + shifts[s]) % 8), port, length
+                               ));
+        frames += frames_per_port;
+      end
+      env.drain(real'(frames_per_port) * 200000.0 + 20000000.0, 3000000.0);
+
+      // every egress keeps pace with its source, start to start
+      rates = {rates, $sformatf("; shift %0d:", shifts[s])};
+      for (int port = 0; port < 8; port++) begin
+        int  egress = (port + shifts[s]) % 8;
+        real seconds = (env.drivers[port].last_start - env.drivers[port].first_start) * 1.0e-12;
+        real offered = seconds > 0.0 ? real'(frames_per_port - 1) / seconds * 1.0e-6 : 0.0;
+        real achieved = env.monitors[egress].window_mfps();
+        if (env.monitors[egress].window_frames != frames_per_port)
+          tb_error($sformatf(
+                   "port %0d sent %0d good frames of %0d",
+                   egress,
+                   env.monitors[egress].window_frames,
+                   frames_per_port
+                   ));
+        if (achieved < offered * 0.998)
+          tb_error(
+              $sformatf(
+              "port %0d sent %.3f Mframes/s, its source offered %.3f", egress, achieved, offered));
+        if (offered < offered_min) offered_min = offered;
+        if (achieved < achieved_min) achieved_min = achieved;
+        total += achieved;
+        rates = {rates, $sformatf(" %.3f", achieved)};
+      end
+      if (total < total_min) total_min = total;
+    end
+    finish_and_check('{100, 101, 102, 103, 104, 105, 106, 107});
+    foreach (env.model.expects[i]) if (env.model.expects[i].delivered == 0) lost++;
+    results = $sformatf(
+        {
+          "%0d-byte frames (%0d stored), %0d per port in each of 3 permutations, %0d frames, ",
+          "lost %0d, offered at least %.3f Mframes/s per port, egress Mframes/s per port 0..7%s, ",
+          "total at least %.2f Mframes/s"
+        },
+        length + 4,
+        length,
+        frames_per_port,
+        frames,
+        lost,
+        offered_min,
+        rates,
+        total_min
+    );
+    check_link_errors();
+  endtask
+
+  // several sources multicast to all nine destinations, every egress at about 92% load
+  task run_multicast_all();
+    int sources[4] = '{0, 3, 5, 6};
+    int per_source;
+    int frames = 0;
+    int copies = 0;
+    bit [31:0] idle_free;
+    bit [31:0] busy_free = 0;
+    bit [31:0] free_cells;
+    bit [31:0] lost_cells;
+    realtime started;
+    if (!$value$plusargs("FRAMES=%d", per_source)) per_source = 40;
+    env.bus.read(RegFreeCells, idle_free);
+    env.api.add_stream(stream_mac(140), 12'd1, 140, 2, 9'h1ff);
+    env.api.add_stream(stream_mac(141), 12'd1, 141, ClassRc0, 9'h1ff, 1'b0, 3'd0, 0, 1000000);
+    env.api.add_stream(stream_mac(142), 12'd300, 142, 0, 9'h1ff, 1'b1, 3'd4);
+    env.host_monitor.ready_percent = 70;
+
+    // four links at 21% of line rate each, paced by wire bytes
+    started = $realtime;
+    foreach (sources[s]) begin
+      realtime when = $realtime + 1000000.0;
+      for (int i = 0; i < per_source; i++) begin
+        int pick = $urandom_range(2);
+        int length = 60 + $urandom_range(1458);
+        hg_frame frame;
+        if (pick == 2)
+          frame = env.make_frame(stream_mac(142), sources[s], length, 300, -1, 16'h8100, 3'd1);
+        else frame = env.make_frame(stream_mac(140 + pick), sources[s], length);
+        frame.not_before = when;
+        env.drivers[sources[s]].send(frame);
+        when += real'(length + 24) * 800.0 / 0.21;
+        frames++;
+      end
+    end
+
+    // the host adds 8%
+    #(1000000.0);
+    for (int i = 0; i < per_source / 2; i++) begin
+      int length = 60 + $urandom_range(1458);
+      env.host_driver.send(env.make_frame(stream_mac(140 + i % 2), HostPort, length));
+      frames++;
+      if (i == per_source / 4) env.bus.read(RegFreeCells, busy_free);
+      #(real'(length + 24) * 800.0 / 0.08);
+    end
+    env.drain(400000000.0);
+    foreach (env.model.expects[i]) copies += $countones(env.model.expects[i].delivered);
+    finish_and_check('{140, 141, 142});
+    env.bus.read(RegFreeCells, free_cells);
+    env.bus.read(RegLostCells, lost_cells);
+    if (free_cells != idle_free)
+      tb_error($sformatf("FREE_CELLS %0d after the traffic, %0d before", free_cells, idle_free));
+    if (lost_cells != 0) tb_error($sformatf("LOST_CELLS %0d", lost_cells));
+    if (busy_free >= idle_free) tb_error("FREE_CELLS did not fall while frames were queued");
+    results = $sformatf(
+        {
+          "%0d frames from 4 links and the host to all 9 destinations over %.0f us, ",
+          "%0d copies checked, free cells %0d idle, %0d in mid-traffic, %0d after"
+        },
+        frames,
+        ($realtime - started) * 1.0e-6,
+        copies,
+        idle_free,
+        busy_free,
+        free_cells
+    );
+    check_link_errors();
+  endtask
+
+  // RC0, RC1, BE5 to BE2 by strict priority, then BE1 and BE0 in one deficit round robin level
+  function int priority_level(int class_code);
+    if (class_code >= ClassRc0) return class_code - ClassRc0;
+    if (class_code >= 2) return 7 - class_code;
+    return 6;
+  endfunction
+
+  // a frame must not leave while a frame of a higher level had been queued before the start
+  // of the frame sent ahead of it; returns the number of departures that had such a choice
+  function int check_priority(int port, realtime admission_bound, output int violations);
+    hg_expect order[$] = env.model.departures[port];
+    realtime starts[$] = env.model.departure_starts[port];
+    int choices = 0;
+    violations = 0;
+    if ($test$plusargs("TRACE_DEPARTURES"))
+      foreach (order[j])
+      $display(
+          "departure %0d: class %0d len %0d from port %0d, queued %.1f ns, start %.1f ns",
+          j,
+          order[j].queue,
+          order[j].length,
+          order[j].ingress,
+          order[j].queued_at * 1.0e-3,
+          starts[j] * 1.0e-3
+      );
+    for (int j = 1; j < order.size(); j++) begin
+      int level = priority_level(order[j].queue);
+      bit other_level = 1'b0;
+      for (int k = j + 1; k < order.size(); k++) begin
+        if (order[k].queued_at + admission_bound > starts[j-1]) continue;
+        if (priority_level(order[k].queue) != level) other_level = 1'b1;
+        if (priority_level(order[k].queue) < level) begin
+          violations++;
+          if (violations <= 5)
+            tb_error($sformatf(
+                     {
+                       "port %0d: class %0d frame left at %.1f ns (previous start %.1f ns) ahead of ",
+                       "a class %0d frame queued at %.1f ns"
+                     },
+                     port,
+                     order[j].queue,
+                     starts[j] * 1.0e-3,
+                     starts[j-1] * 1.0e-3,
+                     order[k].queue,
+                     order[k].queued_at * 1.0e-3
+                     ));
+          break;
+        end
+      end
+      if (other_level) choices++;
+    end
+    return choices;
+  endfunction
+
+  // while both queues stay backlogged, each complete visit leaves a queue's byte count within
+  // one maximum frame of its visits times its quantum
+  function void check_drr(int port, int quantum[2], int max_frame, output int visits[2],
+                          output longint unsigned bytes[2]);
+    hg_expect order[$] = env.model.departures[port];
+    int first_seen[2] = '{-1, -1};
+    int last_seen[2] = '{-1, -1};
+    int start_index;
+    int stop_index;
+    visits = '{0, 0};
+    bytes  = '{0, 0};
+    foreach (order[j]) begin
+      int queue = order[j].queue;
+      if (queue > 1) continue;
+      if (first_seen[queue] < 0) first_seen[queue] = j;
+      last_seen[queue] = j;
+    end
+    if (first_seen[0] < 0 || first_seen[1] < 0) begin
+      tb_error("deficit round robin: a class never left");
+      return;
+    end
+
+    // skip the visit running when the second queue filled and the one cut by the first to empty
+    start_index = first_seen[0] > first_seen[1] ? first_seen[0] : first_seen[1];
+    while (start_index < order.size() && order[start_index].queue == order[start_index-1].queue)
+    start_index++;
+    stop_index = last_seen[0] < last_seen[1] ? last_seen[0] : last_seen[1];
+    while (stop_index > start_index && order[stop_index-1].queue == order[stop_index].queue)
+    stop_index--;
+
+    for (int j = start_index; j < stop_index;) begin
+      int queue = order[j].queue;
+      longint deviation;
+      while (j < stop_index && order[j].queue == queue) begin
+        bytes[queue] += order[j].out_bytes.size();
+        j++;
+      end
+      visits[queue]++;
+      deviation = longint'(bytes[queue]) - longint'(visits[queue]) * quantum[queue];
+      if (deviation > max_frame || deviation < -max_frame)
+        tb_error($sformatf(
+                 "deficit round robin: BE%0d sent %0d bytes in %0d visits of quantum %0d",
+                 queue,
+                 bytes[queue],
+                 visits[queue],
+                 quantum[queue]
+                 ));
+    end
+    if (visits[0] < 4 || visits[1] < 4)
+      tb_error($sformatf(
+               "deficit round robin: only %0d and %0d visits while both queues were full",
+               visits[0],
+               visits[1]
+               ));
+  endfunction
+
+  task run_class_order();
+    int quantum[2] = '{1000, 3000};
+    int visits[2];
+    longint unsigned bytes[2];
+    int choices;
+    int violations;
+    int strict_frames;
+    int classes[8] = '{default: 0};
+    int streams[$];
+    for (int class_code = 0; class_code < 8; class_code++) begin
+      env.api.add_stream(stream_mac(120 + class_code), 12'd1, 120 + class_code, class_code, 9'h080,
+                         1'b0, 3'd0, 0, 1000000);
+      streams.push_back(120 + class_code);
+    end
+    env.model.record_departures = 1'b1;
+
+    // six ports send every class at once into port 7, so each queue builds a backlog
+    for (int port = 0; port < 6; port++) begin
+      for (int i = 0; i < 24; i++) begin
+        int class_code = $urandom_range(7);
+        env.drivers[port].send(env.make_frame(
+                               stream_mac(120 + class_code), port, 60 + $urandom_range(1440)));
+        classes[class_code]++;
+      end
+    end
+    env.drain(400000000.0);
+    strict_frames = env.model.departures[7].size();
+
+    // a frame counts as queued 400 ns after its last byte, which covers the receive FIFO
+    // crossing and admission
+    choices = check_priority(7, 400000.0, violations);
+    if (choices < strict_frames / 2)
+      tb_error($sformatf(
+               "only %0d of %0d departures had a choice of classes", choices, strict_frames));
+
+    // BE1 and BE0 alone, three ports each, with quanta in the ratio 3 to 1
+    env.bus.write(reg_drr_quantum(7), {16'(quantum[1]), 16'(quantum[0])});
+    env.model.departures[7].delete();
+    env.model.departure_starts[7].delete();
+    for (int port = 0; port < 6; port++)
+      for (int i = 0; i < 40; i++)
+        env.drivers[port].send(
+            env.make_frame(stream_mac(120 + (port < 3 ? 1 : 0)), port, 60 + $urandom_range(940)));
+    env.drain(400000000.0);
+    check_drr(7, quantum, 1000, visits, bytes);
+    finish_and_check(streams);
+    results = $sformatf(
+        {
+          "strict phase %0d frames (per class 0..7: %0d %0d %0d %0d %0d %0d %0d %0d), ",
+          "%0d departures with a choice, %0d violations; DRR phase 240 frames, quanta %0d/%0d, ",
+          "%0d/%0d visits while both full, %0d/%0d bytes (ratio %.3f)"
+        },
+        strict_frames,
+        classes[0],
+        classes[1],
+        classes[2],
+        classes[3],
+        classes[4],
+        classes[5],
+        classes[6],
+        classes[7],
+        choices,
+        violations,
+        quantum[1],
+        quantum[0],
+        visits[1],
+        visits[0],
+        bytes[1],
+        bytes[0],
+        bytes[0] == 0 ? 0.0 : real'(bytes[1]) / real'(bytes[0])
+    );
+  endtask
+
+  // rewrite one stream's record while it runs, with either record allowed around the change
+  task change_record(int stream, hg_stream_rec_t old_record, hg_stream_rec_t new_record);
+    env.model.either_stream = stream;
+    env.model.either_old = old_record;
+    env.model.either_new = new_record;
+    env.model.either_until = 1.0e30;
+    #(2000000.0);
+  endtask
+
+  task settle_record();
+    env.model.either_until = $realtime + 1000000.0;
+  endtask
+
+  task run_stream_rewrite();
+    hg_stream_rec_t records[4];
+    hg_stream_rec_t steady = '{default: 0};
+    hg_stream_rec_t readback;
+    int sources[3] = '{0, 1, 2};
+    int taken[5] = '{default: 0};
+    int code;
+    int stream;
+    bit [31:0] value;
+    realtime started;
+
+    // the changing stream 160 (tagged, VID 160) and stream 161 beside it
+    foreach (records[r]) records[r] = '{default: 0};
+    records[0] = '{valid: 1, class_code: 1, port_mask: 9'h010, max_len: 9216, default: 0};
+    records[1] = '{
+        valid: 1,
+        class_code: 4,
+        port_mask: 9'h160,
+        pcp_rewrite: 1,
+        pcp: 6,
+        max_len: 9216,
+        default: 0
+    };
+    records[2] = '{
+        valid: 1,
+        class_code: 2,
+        port_mask: 9'h089,
+        pcp_rewrite: 1,
+        pcp: 3,
+        max_len: 9216,
+        default: 0
+    };
+    records[3] = records[2];
+    records[3].valid = 1'b0;
+    steady = '{valid: 1, class_code: 0, port_mask: 9'h004, max_len: 9216, default: 0};
+    for (int bank = 0; bank < 2; bank++) begin
+      env.api.write_stream(bank, 160, records[0], code);
+      env.api.write_stream(bank, 161, steady, code);
+    end
+    env.api.insert_key(stream_mac(160), 12'd160, 160, code);
+    env.api.insert_key(stream_mac(161), 12'd1, 161, code);
+    env.bus.write(RegIrqStatus, 32'hffff_ffff);
+
+    // three ports at 30% on stream 160 and one on stream 161, for about 90 us
+    started = $realtime;
+    for (int source = 0; source < 4; source++) begin
+      realtime when = $realtime + 1000000.0;
+      while (when < started + 90000000.0) begin
+        int length = 64 + $urandom_range(536);
+        hg_frame frame;
+        if (source < 3)
+          frame = env.make_frame(stream_mac(160), source, length, 160, -1, 16'h8100, 3'(source));
+        else frame = env.make_frame(stream_mac(161), source, length);
+        frame.not_before = when;
+        env.drivers[source].send(frame);
+        when += real'(length + 24) * 800.0 / 0.3;
+      end
+    end
+
+    // active bank written while the schedule is stopped
+    #(15000000.0);
+    change_record(160, records[0], records[1]);
+    env.api.write_stream(0, 160, records[1], code);
+    if (code != TblOk) tb_error($sformatf("STREAM_WRITE to the active bank: status %0d", code));
+    settle_record();
+
+    // schedule started: the shadow bank takes the next record, the active bank refuses it
+    #(13000000.0);
+    env.bus.write(RegControl, 32'h4);
+    env.api.write_stream(1, 160, records[2], code);
+    if (code != TblOk) tb_error($sformatf("STREAM_WRITE to the shadow bank: status %0d", code));
+    env.api.write_stream(0, 160, records[3], code);
+    if (code != TblLocked)
+      tb_error($sformatf("STREAM_WRITE to the locked active bank: status %0d", code));
+    env.bus.read(RegTblStatus, value);
+    if (value[27:16] != 160)
+      tb_error($sformatf("TBL_STATUS stream %0d after LOCKED, expected 160", value[27:16]));
+    env.bus.read(RegIrqStatus, value);
+    if (!value[11]) tb_error("WRITE_REFUSED not set by a locked STREAM_WRITE");
+    env.api.read_stream(0, 160, readback, code);
+    if (code != TblOk || readback != records[1])
+      tb_error($sformatf(
+               "active bank record changed by a locked write (mask 0x%03x)", readback.port_mask));
+
+    // stopping the schedule and selecting bank 1 in one write
+    #(15000000.0);
+    change_record(160, records[1], records[2]);
+    env.bus.write(RegControl, 32'h2);
+    env.model.active_bank = 1;
+    settle_record();
+    env.bus.read(RegControl, value);
+    if (value != 32'h2) tb_error($sformatf("CONTROL reads 0x%08x, expected 0x2", value));
+
+    // the stream is invalidated in the now active bank
+    #(15000000.0);
+    change_record(160, records[2], records[3]);
+    env.api.write_stream(1, 160, records[3], code);
+    if (code != TblOk)
+      tb_error($sformatf("STREAM_WRITE invalidating the stream: status %0d", code));
+    settle_record();
+    finish_and_check('{160, 161});
+
+    // which record each frame of stream 160 saw
+    foreach (env.model.expects[i]) begin
+      hg_expect outcome = env.model.resolve(env.model.expects[i]);
+      if (outcome.stream != 160) continue;
+      if (outcome.final_reason == ReasonStreamInvalid) taken[3]++;
+      else if (outcome.delivered[4]) taken[0]++;
+      else if (outcome.delivered[HostPort]) taken[1]++;
+      else if (outcome.delivered[7]) taken[2]++;
+      else taken[4]++;
+    end
+    foreach (taken[r])
+      if (r < 4 && taken[r] == 0) tb_error($sformatf("no frame of stream 160 saw record %0d", r));
+    results = $sformatf(
+        {
+          "stream 160: %0d frames under the first record, %0d after the active-bank write, ",
+          "%0d after the bank switch, %0d dropped as STREAM_INVALID, %0d other; ",
+          "%0d frames in all over %.0f us"
+        },
+        taken[0],
+        taken[1],
+        taken[2],
+        taken[3],
+        taken[4],
+        env.model.expects.size(),
+        ($realtime - started) * 1.0e-6
+    );
+  endtask
+
+  task run_queue_ecc();
+    bit [31:0] idle_free;
+    bit [31:0] value;
+    bit [31:0] free_cells;
+    bit [31:0] lost_cells;
+    int discarded = 0;
+    int discarded_cells = 0;
+    int burst = 0;
+    env.bus.read(RegFreeCells, idle_free);
+    env.api.add_stream(stream_mac(170), 12'd1, 170, 0, 9'h080);
+    env.api.add_stream(stream_mac(171), 12'd1, 171, 3, 9'h080);
+    env.api.add_stream(stream_mac(172), 12'd1, 172, 0, 9'h040);
+    env.bus.write(RegIrqEnable, 32'h0000_1388);
+
+    for (int double_bit = 0; double_bit < 2; double_bit++) begin
+      int first = env.model.expects.size();
+      int polls = 0;
+      realtime first_discard = 1.0e30;
+      realtime last_discard = 0.0;
+
+      // four ports into one queue of port 7, so the queue has a backlog when the arm is set
+      env.model.discard_allowed = double_bit;
+      for (int port = 0; port < 4; port++)
+      for (int i = 0; i < 16; i++)
+      env.drivers[port].send(env.make_frame(stream_mac(170), port, 200 + $urandom_range(1300)));
+      burst += 64;
+      #(4000000.0);
+      env.bus.write(RegEccInject, 32'(double_bit << 8));
+      env.bus.write(RegEccInject, 32'(double_bit << 8) | 32'h8);
+      do begin
+        env.bus.read(RegEccInject, value);
+        polls++;
+      end while (value[3] && polls < 2000);
+      if (value[3]) tb_error("queue link injection still armed while the queue was filling");
+      env.drain(400000000.0);
+      env.model.discard_allowed = 1'b0;
+
+      // later frames on the same queue, on another queue of the port and on another port
+      for (int i = 0; i < 8; i++) begin
+        env.drivers[4].send(env.make_frame(stream_mac(170), 4, 100 + 50 * i));
+        env.drivers[5].send(env.make_frame(stream_mac(171), 5, 100 + 50 * i));
+        env.drivers[6].send(env.make_frame(stream_mac(172), 6, 100 + 50 * i));
+      end
+      env.drain(400000000.0);
+
+      // the discarded copies, which must be one run of the queue
+      for (int i = first; i < env.model.expects.size(); i++) begin
+        hg_expect outcome = env.model.expects[i];
+        if (outcome.discard_allowed && outcome.delivered == 0) begin
+          discarded++;
+          discarded_cells += (outcome.length + 63) / 64;
+          if (outcome.queued_at < first_discard) first_discard = outcome.queued_at;
+          if (outcome.queued_at > last_discard) last_discard = outcome.queued_at;
+        end
+      end
+      for (int i = first; i < env.model.expects.size(); i++) begin
+        hg_expect outcome = env.model.expects[i];
+        if (outcome.discard_allowed && outcome.delivered != 0
+            && outcome.queued_at > first_discard + 100000.0
+            && outcome.queued_at < last_discard - 100000.0)
+          tb_error($sformatf("%s left between discarded frames", outcome.frame.describe()));
+      end
+
+      // logs, interrupts and cells
+      env.bus.read(reg_ecc(3, double_bit ? 1 : 0), value);
+      if (value == 0)
+        tb_error($sformatf(
+                 "queue link %s count is zero", double_bit ? "uncorrectable" : "correctable"));
+      env.bus.read(reg_ecc(3, double_bit ? 0 : 1), value);
+      if (value != 0)
+        tb_error($sformatf(
+                 "queue link %s count %0d", double_bit ? "correctable" : "uncorrectable", value));
+      env.bus.read(reg_ecc(3, 2), value);
+      if (!value[31] || value[30] != double_bit)
+        tb_error($sformatf("queue link ECC_FIRST 0x%08x", value));
+      env.bus.read(RegIrqStatus, value);
+      if (!value[12] || value[8] || (double_bit ? !value[3] || !value[9] : !value[7] || value[9]))
+        tb_error($sformatf(
+                 "IRQ_STATUS 0x%08x after a %s-bit queue link error",
+                 value,
+                 double_bit ? "double" : "single"
+                 ));
+      if (!env.ctrl_irq()) tb_error("irq_o low with queue link events enabled and set");
+      env.bus.read(RegLostCells, lost_cells);
+      env.bus.read(RegFreeCells, free_cells);
+      if (double_bit && discarded == 0)
+        tb_error("no frame was discarded after a double-bit queue link error");
+      // the discarded frames' cells are lost to the pool, but the buffer
+      // cannot know them, so they stay out of LOST_CELLS
+      if (lost_cells != 0)
+        tb_error($sformatf("LOST_CELLS %0d after a queue link error", lost_cells));
+      if (free_cells + discarded_cells != idle_free)
+        tb_error($sformatf(
+                 "FREE_CELLS %0d, the %0d discarded frames held %0d cells, %0d free before",
+                 free_cells,
+                 discarded,
+                 discarded_cells,
+                 idle_free
+                 ));
+      env.bus.write(RegEccClear, 32'h8);
+      env.bus.write(RegIrqStatus, 32'hffff_ffff);
+    end
+    finish_and_check('{170, 171, 172});
+    results = $sformatf(
+        {
+          "two bursts of %0d frames into one queue, single-bit error corrected, double-bit error ",
+          "discarded %0d frames (%0d cells lost), 48 later frames forwarded"
+        },
+        burst / 2,
+        discarded,
+        discarded_cells
+    );
+  endtask
+
+  task run_mac_errors();
+    add_port_streams();
+
+    // each error alone between good frames, back to back on every port
+    for (int port = 0; port < 8; port++) begin
+      bit [47:0] mac = stream_mac(100 + (port + 5) % 8);
+      for (int kind = 0; kind < 9; kind++) begin
+        hg_frame frame;
+        env.drivers[port].send(env.make_frame(
+                               mac, port, kind % 3 == 0 ? 60 : 60 + $urandom_range(1000)));
+        case (kind)
+          0: begin
+            frame = env.make_frame(mac, port, 300);
+            frame.bad_fcs = 1'b1;
+          end
+          1: frame = env.make_frame(mac, port, 40);
+          2: frame = env.make_frame(mac, port, 59);
+          3: frame = env.make_frame(mac, port, 9213);
+          4: frame = env.make_frame(mac, port, 9400);
+          5: begin
+            frame = env.make_frame(mac, port, 500);
+            frame.code_error_at = 100 + port;
+          end
+          6: begin
+            frame = env.make_frame(mac, port, 200);
+            frame.code_error_at = 30 + port;
+            frame.code_char = 8'h07;
+          end
+          7: begin
+            frame = env.make_frame(mac, port, 120);
+            frame.bad_preamble = 1'b1;
+          end
+          default: begin
+            frame = env.make_frame(mac, port, 120);
+            frame.bad_sfd = 1'b1;
+          end
+        endcase
+        frame.force_lane = (kind + port) % 2 == 0 ? 0 : 4;
+        env.drivers[port].send(frame);
+      end
+      env.drivers[port].send(env.make_frame(mac, port, 9212));
+      env.drivers[port].send(env.make_frame(mac, port, 60));
+    end
+
+    // the host's bad-frame flag between good host frames
+    for (int i = 0; i < 3; i++) begin
+      hg_frame frame = env.make_frame(stream_mac(101), HostPort, 60 + 100 * i);
+      frame.host_bad = i == 1;
+      env.host_driver.send(frame);
+    end
+    finish_and_check('{100, 101, 102, 103, 104, 105, 106, 107});
+    results = $sformatf(
+        {
+          "per port: %s between good frames, %0d frames in all, forwarded %0d, FCS %0d, ",
+          "RUNT %0d, OVERSIZE %0d, CODE %0d, RX_DROPPED %0d"
+        },
+        "FCS, RUNT 40 and 59, OVERSIZE 9217 and 9404 wire bytes, CODE /E/ and idle, bad preamble, bad SFD",
+        env.model.expects.size(),
+        env.model.count_final(
+            ReasonForwarded
+        ),
+        env.model.count_final(
+            ReasonFcs
+        ),
+        env.model.count_final(
+            ReasonRunt
+        ),
+        env.model.count_final(
+            ReasonOversize
+        ),
+        env.model.count_final(
+            ReasonCode
+        ),
+        env.model.count_final(
+            ReasonRxDropped
+        )
+    );
+    check_link_errors();
+  endtask
 endclass
 
 class hg_test_runner;
@@ -805,6 +1466,13 @@ class hg_test_runner;
       "rc_policing": tests.run_rc_policing();
       "be_rate": tests.run_be_rate();
       "timestamps": tests.run_timestamps();
+      "line_rate_64": tests.run_line_rate(60);
+      "line_rate_69": tests.run_line_rate(65);
+      "multicast_all": tests.run_multicast_all();
+      "class_order": tests.run_class_order();
+      "stream_rewrite": tests.run_stream_rewrite();
+      "queue_ecc": tests.run_queue_ecc();
+      "mac_errors": tests.run_mac_errors();
       default: tb_error($sformatf("unknown test %s", name));
     endcase
     report(name, tests);

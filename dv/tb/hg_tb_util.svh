@@ -64,6 +64,8 @@ class hg_frame;
   int                 code_error_at  = -1;
   bit                 host_bad;
   bit                 bad_preamble;
+  bit                 bad_sfd;
+  bit          [ 7:0] code_char      = 8'hfe;
   bit                 before_ready;
   bit          [15:0] allow_extra;
   int                 force_lane     = -1;

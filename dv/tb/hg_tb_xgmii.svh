@@ -61,14 +61,14 @@ class hg_xgmii_driver;
     lanes.push_back(XgmiiStart);
     for (int i = 0; i < 6; i++)
     lanes.push_back({1'b0, (frame.bad_preamble && i == 3) ? 8'h54 : 8'h55});
-    lanes.push_back({1'b0, 8'hd5});
+    lanes.push_back({1'b0, frame.bad_sfd ? 8'hd4 : 8'hd5});
 
     on_wire = frame.data;
     fcs = crc32(on_wire, on_wire.size());
     if (frame.bad_fcs) fcs = ~fcs;
     for (int i = 0; i < 4; i++) on_wire.push_back(fcs[8*i+:8]);
     foreach (on_wire[i]) begin
-      if (i == frame.code_error_at) lanes.push_back(XgmiiError);
+      if (i == frame.code_error_at) lanes.push_back({1'b1, frame.code_char});
       else lanes.push_back({1'b0, on_wire[i]});
     end
     terminate_position = position + lanes.size();
@@ -134,6 +134,12 @@ class hg_xgmii_monitor;
 
   int unsigned        frames;
   int                 short_gaps;
+
+  // good frames since the last window reset, for rate measurements
+  int unsigned        window_frames;
+  longint unsigned    window_bytes;
+  realtime            window_first;
+  realtime            window_last;
   int                 stray_characters;
 
   function new(int port_index, virtual hg_xgmii_if port_vif);
@@ -160,8 +166,25 @@ class hg_xgmii_monitor;
     frame.start_time = current.start_time;
     frame.start_lane = current.start_lane;
     frames++;
+    if (!error_char && frame.fcs_ok) begin
+      if (window_frames == 0) window_first = frame.start_time;
+      window_last = frame.start_time;
+      window_frames++;
+      window_bytes += bytes.size();
+    end
     if (pcap != null) pcap.write(frame);
     if (sink != null) sink.egress_captured(frame);
+  endfunction
+
+  function void reset_window();
+    window_frames = 0;
+    window_bytes  = 0;
+  endfunction
+
+  // frames per microsecond between the first and the last start of the window
+  function real window_mfps();
+    if (window_frames < 2 || window_last <= window_first) return 0.0;
+    return real'(window_frames - 1) / ((window_last - window_first) * 1.0e-6);
   endfunction
 
   task run();

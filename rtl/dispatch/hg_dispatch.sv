@@ -58,6 +58,9 @@ module hg_dispatch
 
   localparam int unsigned HISTORY = HG_EGRESS_FRAMES - 1;
 
+  // link RAM read and SECDED decode in the queue manager
+  localparam int unsigned HEAD_FETCH_CYCLES = 2;
+
   // commit spacing: non-sync frames need start3, sync frames start6 and launch6
   localparam int unsigned SETTLE = 8;
   localparam int unsigned SETTLE_PLAIN = 3;
@@ -99,6 +102,8 @@ module hg_dispatch
   hg_qhead_t                      turn_head;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                           drr_ready;
+  logic      [1:0][          1:0] refill_q;
+  logic      [1:0]                refilling;
 
   for (genvar q = 0; q < 2; q++) begin : g_quantum
     assign quantum[q] = drr_quantum_i[q] == '0 ? DEFAULT_QUANTUM : DEFICIT_W'(drr_quantum_i[q]);
@@ -144,12 +149,20 @@ module hg_dispatch
   assign slot_req_valid_o     = 1'b0;
   assign slot_req_o           = '0;
 
+  // After a pop the queue manager hides the head for HEAD_FETCH_CYCLES while
+  // it reads and decodes the next link word. The turn and the deficit are
+  // held through that window, because only a head that is still invalid
+  // afterwards means an empty queue.
+  for (genvar q = 0; q < 2; q++) begin : g_refill
+    assign refilling[q] = refill_q[q] != '0;
+  end
+
   always_comb begin
     turn_d    = turn_q;
     fresh_d   = fresh_q;
     deficit_d = deficit_q;
 
-    if (!strict_valid) begin
+    if (!strict_valid && !refilling[turn_q]) begin
       if (!turn_head.valid) begin
         turn_d  = !turn_q;
         fresh_d = 1'b1;
@@ -166,7 +179,7 @@ module hg_dispatch
 
     // a queue that empties loses its deficit
     for (int q = 0; q < 2; q++) begin
-      if (!qhead_i[q].valid) deficit_d[q] = '0;
+      if (!qhead_i[q].valid && !refilling[q]) deficit_d[q] = '0;
     end
   end
 
@@ -247,6 +260,7 @@ module hg_dispatch
       turn_q            <= 1'b1;
       fresh_q           <= 1'b1;
       deficit_q         <= '0;
+      refill_q          <= '0;
       settle_q          <= 4'(SETTLE);
       next_free_q       <= '0;
       idle_q            <= 1'b1;
@@ -288,6 +302,14 @@ module hg_dispatch
       turn_q    <= turn_d;
       fresh_q   <= fresh_d;
       deficit_q <= deficit_d;
+
+      for (int q = 0; q < 2; q++) begin
+        if (deq_valid_o && deq_queue_o == hg_queue_t'(q)) begin
+          refill_q[q] <= 2'(HEAD_FETCH_CYCLES);
+        end else if (refill_q[q] != '0) begin
+          refill_q[q] <= refill_q[q] - 1'b1;
+        end
+      end
 
       if (commit) begin
         settle_q <= 4'(SETTLE);
@@ -363,6 +385,9 @@ module hg_dispatch
   `HG_INVARIANT(a_launch_sync_only, clk_i, rst_ni,
                 !fetch_valid_o || fetch_o.launch_valid == pick.is_sync)
   `HG_ASSERT(a_no_pop_before_update, clk_i, rst_ni, deq_valid_o |=> !deq_valid_o)
+  `HG_ASSERT(a_pop_shown, clk_i, rst_ni, deq_valid_o |=> !qhead_i[$past(deq_queue_o)
+                                         ].valid || qhead_i[$past(deq_queue_o)].handle != $past
+                                         (pick.handle))
 
   // projection settled before the next commit, and never earlier than the lead
   `HG_INVARIANT(a_settled, clk_i, rst_ni, !commit || !(commit1_q || commit2_q || commit3_q))

@@ -76,6 +76,18 @@ module hg_egress_port
   localparam int unsigned LATE_W = 4;
   localparam int unsigned FIRST_WORD_CYCLES = 48;
 
+  // Backlog, in bytes still to leave the port ahead of a new frame. A MAC
+  // frame costs its preamble, FCS and largest gap on top of its length.
+  localparam int unsigned BACKLOG_W = 18;
+  localparam int unsigned FRAME_OVERHEAD = IS_HOST ? 0 : HG_PREAMBLE_BYTES + HG_FCS_BYTES + HG_MAX_GAP_BYTES;
+  // A new fetch is taken only while the backlog is at most what the port
+  // sends during a fetch (160 ns on the wire, 48 cycles of host words) plus
+  // a margin for the report and gap slack of the wire estimate.
+  localparam int unsigned COMMIT_BYTES = IS_HOST ? FIRST_WORD_CYCLES * 8 + 128
+                                                 : HG_FETCH_LATENCY_NS * 5 / 4 + 48;
+  // a frame is handed to the transmitter estimate once the transmitter can start it
+  localparam int unsigned START_WORDS = 16;
+
   typedef logic [CTX_W:0] hg_ctx_ptr_t;
   typedef logic [CTX_W-1:0] hg_ctx_idx_t;
 
@@ -104,41 +116,46 @@ module hg_egress_port
   } hg_egress_out_e;
 
   // frame contexts, allocated at fetch and retired in order
-  hg_ctx_ptr_t                                     alloc_q;
-  hg_ctx_ptr_t                                     retire_q;
-  hg_ctx_ptr_t                                     desc_req_q;
-  hg_ctx_ptr_t                                     desc_rsp_q;
-  hg_ctx_ptr_t                                     walk_q;
-  hg_ctx_ptr_t                                     read_q;
-  hg_ctx_ptr_t                                     rel_q;
-  hg_ctx_ptr_t                                     out_q;
+  hg_ctx_ptr_t                                      alloc_q;
+  hg_ctx_ptr_t                                      retire_q;
+  hg_ctx_ptr_t                                      desc_req_q;
+  hg_ctx_ptr_t                                      desc_rsp_q;
+  hg_ctx_ptr_t                                      walk_q;
+  hg_ctx_ptr_t                                      read_q;
+  hg_ctx_ptr_t                                      rel_q;
+  hg_ctx_ptr_t                                      out_q;
 
-  hg_cell_t       [CONTEXTS-1:0]                   ctx_handle_q;
-  hg_len_t        [CONTEXTS-1:0]                   ctx_length_q;
-  logic           [CONTEXTS-1:0][FRAME_BEAT_W-1:0] ctx_last_beat_q;
-  logic           [CONTEXTS-1:0][             1:0] ctx_tail_words_q;
-  logic           [CONTEXTS-1:0][             2:0] ctx_tail_bytes_q;
-  hg_cell_count_t [CONTEXTS-1:0]                   ctx_links_q;
-  hg_desc_t       [CONTEXTS-1:0]                   ctx_desc_q;
-  logic           [CONTEXTS-1:0]                   ctx_skip_q;
-  logic           [CONTEXTS-1:0]                   ctx_discard_q;
-  logic           [CONTEXTS-1:0]                   ctx_launch_q;
-  logic           [CONTEXTS-1:0]                   ctx_desc_valid_q;
-  logic           [CONTEXTS-1:0]                   ctx_issued_q;
-  logic           [CONTEXTS-1:0]                   ctx_released_q;
-  logic           [CONTEXTS-1:0]                   ctx_sent_q;
+  hg_cell_t       [ CONTEXTS-1:0]                   ctx_handle_q;
+  hg_len_t        [ CONTEXTS-1:0]                   ctx_length_q;
+  logic           [ CONTEXTS-1:0][FRAME_BEAT_W-1:0] ctx_last_beat_q;
+  logic           [ CONTEXTS-1:0][             1:0] ctx_tail_words_q;
+  logic           [ CONTEXTS-1:0][             2:0] ctx_tail_bytes_q;
+  hg_cell_count_t [ CONTEXTS-1:0]                   ctx_links_q;
+  hg_desc_t       [ CONTEXTS-1:0]                   ctx_desc_q;
+  logic           [ CONTEXTS-1:0]                   ctx_skip_q;
+  logic           [ CONTEXTS-1:0]                   ctx_discard_q;
+  logic           [ CONTEXTS-1:0]                   ctx_launch_q;
+  logic           [ CONTEXTS-1:0]                   ctx_desc_valid_q;
+  logic           [ CONTEXTS-1:0]                   ctx_issued_q;
+  logic           [ CONTEXTS-1:0]                   ctx_released_q;
+  logic           [ CONTEXTS-1:0]                   ctx_sent_q;
 
-  logic                                            tx_live;
-  logic                                            ready_q;
-  logic                                            accept;
-  logic                                            accept_skip;
-  logic                                            accept_launch;
-  hg_len_t                                         accept_last_byte;
-  hg_ctx_idx_t                                     alloc_idx;
-  logic                                            retire;
+  logic                                             tx_live;
+  logic                                             ready_q;
+  logic                                             accept;
+  logic                                             accept_skip;
+  logic                                             accept_launch;
+  hg_len_t                                          accept_last_byte;
+  hg_ctx_idx_t                                      alloc_idx;
+  logic                                             retire;
 
+  logic           [BACKLOG_W-1:0]                   backlog_q;
+  logic                                             accept_q;
+
+  // the backlog settles two cycles after an accept, so the cycle after one takes none
   assign alloc_idx = alloc_q[CTX_W-1:0];
-  assign fetch_ready_o = ready_q && (alloc_q - retire_q) != (CTX_W + 1)'(CONTEXTS);
+  assign fetch_ready_o = ready_q && (alloc_q - retire_q) != (CTX_W + 1)'(CONTEXTS)
+                      && !accept_q && backlog_q <= BACKLOG_W'(COMMIT_BYTES);
   assign accept = fetch_valid_i && fetch_ready_o;
 
   // A launch needs an observed tx domain. A frame fetched while the domain
@@ -728,6 +745,91 @@ module hg_egress_port
   );
 
   assign eg_event_valid_o = !event_empty;
+
+  // backlog of fetched frames, counted from accept until the transmitter can start them
+  logic [ CONTEXTS-1:0] counted_q;
+  logic                 tx_counted_q;
+  logic                 tx_launch_q;
+  logic [          4:0] push_words_q;
+  logic                 handoff;
+  logic                 push_sub_valid;
+  logic                 end_sub_valid;
+  logic [BACKLOG_W-1:0] accept_bytes;
+  logic [BACKLOG_W-1:0] push_bytes;
+  logic [BACKLOG_W-1:0] end_bytes;
+  logic [BACKLOG_W-1:0] held_q;
+  logic [BACKLOG_W-1:0] wire_ahead;
+
+  function automatic logic [BACKLOG_W-1:0] frame_bytes(hg_len_t length);
+    return BACKLOG_W'(length) + BACKLOG_W'(FRAME_OVERHEAD);
+  endfunction
+
+  assign handoff = tx_push && tx_counted_q
+                && (tx_word_q.eof || push_words_q >= 5'(START_WORDS - 1));
+  assign push_sub_valid = tx_counted_q && (handoff || !tx_live);
+  assign end_sub_valid = event_frame && counted_q[out_idx];
+  assign accept_bytes = accept && !accept_skip ? frame_bytes(fetch_i.length) : '0;
+  assign push_bytes = push_sub_valid ? frame_bytes(tx_length_q) : '0;
+  assign end_bytes = end_sub_valid ? frame_bytes(ctx_length_q[out_idx]) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      counted_q    <= '0;
+      tx_counted_q <= 1'b0;
+      tx_launch_q  <= 1'b0;
+      push_words_q <= '0;
+      held_q       <= '0;
+      backlog_q    <= '0;
+      accept_q     <= 1'b0;
+    end else begin
+      // the count moves with the first word into the transmit register
+      if (push_sub_valid) tx_counted_q <= 1'b0;
+      if (out_load && out_word.sof) begin
+        tx_counted_q       <= counted_q[out_idx];
+        tx_launch_q        <= ctx_launch_q[out_idx];
+        counted_q[out_idx] <= 1'b0;
+      end
+      if (event_frame) counted_q[out_idx] <= 1'b0;
+      if (accept) counted_q[alloc_idx] <= !accept_skip;
+
+      if ((tx_push && tx_word_q.eof) || tx_cut) begin
+        push_words_q <= '0;
+      end else if (tx_push && push_words_q != 5'(START_WORDS)) begin
+        push_words_q <= push_words_q + 1'b1;
+      end
+
+      held_q    <= held_q + accept_bytes - push_bytes - end_bytes;
+      backlog_q <= held_q + wire_ahead;
+      accept_q  <= accept;
+    end
+  end
+
+  if (IS_HOST) begin : g_no_wire
+    logic unused_launch;
+
+    assign wire_ahead    = '0;
+    assign unused_launch = tx_launch_q;
+  end else begin : g_wire
+    hg_egress_wire #(
+        .SLOTS    (2 * OUTSTANDING),
+        .BACKLOG_W(BACKLOG_W),
+        .OVERHEAD (FRAME_OVERHEAD)
+    ) u_wire (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .live_i   (tx_live),
+        .handoff_i(handoff),
+        .length_i (tx_length_q),
+        .launch_i (tx_launch_q),
+        .sent_i   (tx_sent_i),
+        .ahead_o  (wire_ahead)
+    );
+  end
+
+  // a frame in the transmit register may have given its context back already
+  `HG_INVARIANT(a_held_bound, clk_i, rst_ni,
+                32'(held_q) <= (CONTEXTS + 1) * (HG_MAX_FRAME + FRAME_OVERHEAD))
+  `HG_INVARIANT(a_held_no_underflow, clk_i, rst_ni, 32'(push_bytes) + 32'(end_bytes) <= 32'(held_q))
 
   // control state
   always_ff @(posedge clk_i or negedge rst_ni) begin

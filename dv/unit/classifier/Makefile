@@ -28,8 +28,6 @@ production_PARAMS := -GBUCKETS=512 -GSTREAMS=4096
 
 .PHONY: all build lint clean $(CONFIGS)
 
-build: $(foreach config,$(CONFIGS),$(BUILD)/$(config)/Vtb)
-
 all: $(CONFIGS)
 	@passed=0; failed=0; \
 	for config in $(CONFIGS); do \
@@ -40,6 +38,8 @@ all: $(CONFIGS)
 	done; \
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0
+
+build: $(foreach config,$(CONFIGS),$(BUILD)/$(config)/Vtb)
 
 $(CONFIGS): %: $(BUILD)/%/Vtb
 	@cd $(BUILD) && $(BUILD)/$*/Vtb +verilator+seed+$(SEED) > $*.log 2>&1; \
