@@ -115,13 +115,23 @@ def sync_tree(root, copy):
                     root + "/", copy + "/"], check=True)
 
 
+def locate(lines, row):
+    # a line that moved since the draw is found again by its text, taking the
+    # occurrence nearest to where it was
+    number = int(row["line"])
+    matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
+    if not matches:
+        return 0
+    return min(matches, key=lambda match: abs(match - number))
+
+
 def run_one(row, root, copy, log):
     sync_tree(root, copy)
     path = os.path.join(copy, row["file"])
     with open(path) as handle:
         lines = handle.readlines()
-    number = int(row["line"])
-    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+    number = locate(lines, row)
+    if number == 0:
         return "line-gone"
     indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
