@@ -12,6 +12,9 @@ module hg_buffer_admission
     input hg_share_cfg_t [HG_PORTS-1:0][HG_CLASSES-1:0] share_i,
     input logic          [ HG_CELL_W:0]                 lost_cells_i,
 
+    input hg_port_t  lookup_port_i,
+    input hg_class_e lookup_class_i,
+
     input  logic      request_i,
     input  hg_port_t  request_port_i,
     input  hg_class_e request_class_i,
@@ -93,54 +96,113 @@ module hg_buffer_admission
     end
   end
 
+  // the compares are made a cycle ahead, on the entry looked up for the next
+  // request, once as the counters stand and once with one more cell, because
+  // the request in progress may charge the same entry before the next one is
+  // decided; a return lands a cycle later than it would with a direct compare.
+  count_t        lookup_reserved_used;
+  count_t        lookup_shared_used;
+  hg_share_cfg_t lookup_share;
+  logic          lookup_same_entry;
+
+  assign lookup_reserved_used = reserved_used_q[lookup_port_i][lookup_class_i];
+  assign lookup_shared_used = shared_used_q[lookup_port_i][lookup_class_i];
+  assign lookup_share = share_i[lookup_port_i][lookup_class_i];
+  assign lookup_same_entry = lookup_port_i == request_port_i && lookup_class_i == request_class_i;
+
+  logic [1:0] reserved_below_q;
+  logic [1:0] shared_below_q;
+  logic [1:0] pool_below_q;
+  logic       same_entry_q;
+  logic       charged_reserved_q;
+  logic       charged_shared_q;
+  logic       charge_reserved;
+  logic       charge_shared;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reserved_below_q   <= '0;
+      shared_below_q     <= '0;
+      pool_below_q       <= '0;
+      same_entry_q       <= 1'b0;
+      charged_reserved_q <= 1'b0;
+      charged_shared_q   <= 1'b0;
+    end else begin
+      reserved_below_q[0] <= lookup_reserved_used < count_t'(lookup_share.reserved);
+      reserved_below_q[1] <= lookup_reserved_used + 1'b1 < count_t'(lookup_share.reserved);
+      shared_below_q[0]   <= lookup_shared_used < count_t'(lookup_share.threshold);
+      shared_below_q[1]   <= lookup_shared_used + 1'b1 < count_t'(lookup_share.threshold);
+      pool_below_q[0]     <= shared_total_q < shared_size_q;
+      pool_below_q[1]     <= shared_total_q + 1'b1 < shared_size_q;
+      same_entry_q        <= lookup_same_entry;
+      charged_reserved_q  <= charge_reserved;
+      charged_shared_q    <= charge_shared;
+    end
+  end
+
   // grant
-  count_t        request_reserved_used;
-  count_t        request_shared_used;
-  hg_share_cfg_t request_share;
-  logic          reserved_ok;
-  logic          shared_ok;
-  logic          charge_reserved;
-  logic          charge_shared;
+  logic reserved_ok;
+  logic shared_ok;
+  logic reserved_again;
+  logic shared_again;
 
-  assign request_reserved_used = reserved_used_q[request_port_i][request_class_i];
-  assign request_shared_used = shared_used_q[request_port_i][request_class_i];
-  assign request_share = share_i[request_port_i][request_class_i];
-
-  assign reserved_ok = request_reserved_used < count_t'(request_share.reserved);
-  assign shared_ok   = (request_shared_used < count_t'(request_share.threshold))
-                    && (shared_total_q < shared_size_q);
+  assign reserved_again = same_entry_q && charged_reserved_q;
+  assign shared_again = same_entry_q && charged_shared_q;
+  assign reserved_ok = reserved_below_q[reserved_again];
+  assign shared_ok = shared_below_q[shared_again] && pool_below_q[charged_shared_q];
 
   assign grant_o = request_i && (reserved_ok || shared_ok);
   assign charge_reserved = request_i && reserved_ok;
   assign charge_shared = request_i && !reserved_ok && shared_ok;
 
-  // return, taken from the shared charge first
+  // returns are taken from the shared charge first. The entry's shared count
+  // is selected as the return arrives and corrected a cycle later for the
+  // charge and the return that land in between, which keeps the 81-way select
+  // out of the counter update.
   logic      return_q;
   hg_port_t  return_port_q;
   hg_class_e return_class_q;
   count_t    return_cells_q;
+  count_t    return_selected_q;
+  logic      return_charged_q;
+  logic      return_repeated_q;
+  count_t    return_previous_q;
   count_t    return_shared_used;
   count_t    return_from_shared;
   count_t    return_from_reserved;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      return_q       <= 1'b0;
-      return_port_q  <= '0;
-      return_class_q <= HG_TC_BE0;
-      return_cells_q <= '0;
+      return_q          <= 1'b0;
+      return_port_q     <= '0;
+      return_class_q    <= HG_TC_BE0;
+      return_cells_q    <= '0;
+      return_selected_q <= '0;
+      return_charged_q  <= 1'b0;
+      return_repeated_q <= 1'b0;
+      return_previous_q <= '0;
     end else begin
-      return_q       <= return_valid_i;
-      return_port_q  <= return_port_i;
+      return_q <= return_valid_i;
+      return_port_q <= return_port_i;
       return_class_q <= return_class_i;
       return_cells_q <= count_t'(return_cells_i);
+      return_selected_q <= shared_used_q[return_port_i][return_class_i];
+      return_charged_q  <= charge_shared && request_port_i == return_port_i
+                        && request_class_i == return_class_i;
+      return_repeated_q <= return_q && return_port_q == return_port_i
+                        && return_class_q == return_class_i;
+      return_previous_q <= return_from_shared;
     end
   end
 
-  assign return_shared_used = shared_used_q[return_port_q][return_class_q];
+  assign return_shared_used = return_selected_q + count_t'(return_charged_q)
+                            - (return_repeated_q ? return_previous_q : count_t'(0));
   assign return_from_shared   = (return_cells_q < return_shared_used) ? return_cells_q
                                                                        : return_shared_used;
   assign return_from_reserved = return_cells_q - return_from_shared;
+
+  `HG_INVARIANT(a_return_selection, clk_i, rst_ni,
+                !return_q || return_shared_used == shared_used_q[return_port_q][return_class_q])
 
   // counters
   count_t [HG_PORTS-1:0][HG_CLASSES-1:0] reserved_used_d;

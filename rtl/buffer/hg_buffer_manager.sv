@@ -89,6 +89,8 @@ module hg_buffer_manager
   assign init_done_o = init_done_q;
 
   // write path and admission
+  hg_port_t                       admit_lookup_port;
+  hg_class_e                      admit_lookup_class;
   logic                           admit_request;
   hg_port_t                       admit_port;
   hg_class_e                      admit_class;
@@ -110,31 +112,33 @@ module hg_buffer_manager
       .CELLS   (CELLS),
       .PREFETCH(PREFETCH)
   ) u_write (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .init_done_i    (init_done_q),
-      .beat_valid_i   (beat_valid_i),
-      .beat_ready_o   (beat_ready_o),
-      .beat_i         (beat_i),
-      .chain_valid_o  (chain_valid_o),
-      .chain_o        (chain_o),
-      .admit_request_o(admit_request),
-      .admit_port_o   (admit_port),
-      .admit_class_o  (admit_class),
-      .admit_grant_i  (admit_grant),
-      .alloc_count_i  (alloc_count),
-      .free_cells_i   (free_cells_o),
-      .alloc_cell_i   (alloc_cell),
-      .alloc_take_o   (alloc_take),
-      .link_wr_o      (alloc_link_wr),
-      .link_wr_cell_o (alloc_link_cell),
-      .link_wr_next_o (alloc_link_next),
-      .data_wr_o      (data_wr),
-      .data_wr_addr_o (data_wr_addr),
-      .data_wr_word_o (data_wr_word),
-      .inject_arm_i   (inject_arm_i[HG_RAM_DATA]),
-      .inject_double_i(inject_double_i),
-      .inject_done_o  (inject_done_o[HG_RAM_DATA])
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .init_done_i         (init_done_q),
+      .beat_valid_i        (beat_valid_i),
+      .beat_ready_o        (beat_ready_o),
+      .beat_i              (beat_i),
+      .chain_valid_o       (chain_valid_o),
+      .chain_o             (chain_o),
+      .admit_lookup_port_o (admit_lookup_port),
+      .admit_lookup_class_o(admit_lookup_class),
+      .admit_request_o     (admit_request),
+      .admit_port_o        (admit_port),
+      .admit_class_o       (admit_class),
+      .admit_grant_i       (admit_grant),
+      .alloc_count_i       (alloc_count),
+      .free_cells_i        (free_cells_o),
+      .alloc_cell_i        (alloc_cell),
+      .alloc_take_o        (alloc_take),
+      .link_wr_o           (alloc_link_wr),
+      .link_wr_cell_o      (alloc_link_cell),
+      .link_wr_next_o      (alloc_link_next),
+      .data_wr_o           (data_wr),
+      .data_wr_addr_o      (data_wr_addr),
+      .data_wr_word_o      (data_wr_word),
+      .inject_arm_i        (inject_arm_i[HG_RAM_DATA]),
+      .inject_double_i     (inject_double_i),
+      .inject_done_o       (inject_done_o[HG_RAM_DATA])
   );
 
   hg_buffer_admission #(
@@ -144,6 +148,8 @@ module hg_buffer_manager
       .rst_ni         (rst_ni),
       .share_i        (share_i),
       .lost_cells_i   (lost_cells_o),
+      .lookup_port_i  (admit_lookup_port),
+      .lookup_class_i (admit_lookup_class),
       .request_i      (admit_request),
       .request_port_i (admit_port),
       .request_class_i(admit_class),
