@@ -137,6 +137,8 @@ def run_one(row, root, copy, log):
     lines[number - 1] = indent + row["new"] + "\n"
     with open(path, "w") as handle:
         handle.writelines(lines)
+    if row["test"] == "eqy":
+        return prove_equivalent(row, root, copy, log)
     environment = dict(os.environ, OBJCACHE="ccache", CCACHE_DIR=os.path.join(root, "build", "ccache"))
     with open(log, "w") as output:
         build = subprocess.run(["make", "-C", copy, "mutant-build", f"TEST={row['test']}",
@@ -146,6 +148,35 @@ def run_one(row, root, copy, log):
         result = subprocess.run(["make", "-C", copy, "mutant-run", f"TEST={row['test']}",
                                  f"HG_ROOT={copy}"], stdout=output, stderr=subprocess.STDOUT, env=environment)
     return "killed" if result.returncode != 0 else "survived"
+
+
+def design_files(tree):
+    files = []
+    with open(os.path.join(tree, "rtl", "hg_top.f")) as handle:
+        for line in handle:
+            line = line.strip().replace("${HG_ROOT}", tree)
+            if line and not line.startswith("+incdir+"):
+                files.append(line)
+    return " ".join(files)
+
+
+def prove_equivalent(row, root, copy, log):
+    # a survivor that cannot change behaviour is proved equal to the original
+    # module by eqy, the mutated copy against the tree as it is
+    module = os.path.splitext(os.path.basename(row["file"]))[0]
+    folder = os.path.join(os.path.dirname(log), row["id"] + "_eqy")
+    os.makedirs(folder, exist_ok=True)
+    script = os.path.join(folder, "proof.eqy")
+    with open(script, "w") as handle:
+        for side, tree in (("gold", root), ("gate", copy)):
+            handle.write(f"[{side}]\nread_slang -DSYNTHESIS -I{tree}/rtl/include {design_files(tree)} "
+                         f"--top {module}\nprep -top {module}\n\n")
+        handle.write("[strategy sby]\nuse sby\ndepth 2\nengine smtbmc yices\n")
+    with open(log, "w") as output:
+        result = subprocess.run(["eqy", "-f", script, "-d", os.path.join(folder, "run"), "-j", "1"],
+                                stdout=output, stderr=subprocess.STDOUT,
+                                env=dict(os.environ, TMPDIR="/tmp"))
+    return "equivalent" if result.returncode == 0 else "survived"
 
 
 def worker(index, queue, root, work, results):
@@ -178,10 +209,13 @@ def run(args):
         thread.start()
     for thread in threads:
         thread.join()
-    failed = [m for m, s in sorted(results.items()) if s != "killed" and m not in waived]
+    settled = ("killed", "equivalent")
+    failed = [m for m, s in sorted(results.items()) if s not in settled and m not in waived]
     killed = sum(1 for s in results.values() if s == "killed")
-    print(f"mutants: {killed} killed of {len(rows)}, waived {len(waived)}, not killed: {' '.join(failed)}")
-    print(f"{killed} passed, {len(failed)} failed")
+    equivalent = sum(1 for s in results.values() if s == "equivalent")
+    print(f"mutants: {killed} killed and {equivalent} proved equivalent of {len(rows)}, "
+          f"waived {len(waived)}, not settled: {' '.join(failed)}")
+    print(f"{killed + equivalent} passed, {len(failed)} failed")
     return 1 if failed else 0
 
 

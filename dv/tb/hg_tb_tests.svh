@@ -215,9 +215,22 @@ class hg_tests;
     begin
       longint unsigned ns;
       realtime sampled;
+      bit [31:0] cycle_num;
+      bit [31:0] cycle_ns;
       env.api.read_time(ns, sampled);
       if (ns < 64'h12_8000_0000 || ns > 64'h12_8000_0000 + 1000)
         tb_error($sformatf("time reads 0x%016x after setting 0x1280000000", ns));
+
+      // the cluster cycle fields latched with that read, at the reset length
+      env.bus.read(RegTimeCycleNum, cycle_num);
+      env.bus.read(RegTimeCycleNs, cycle_ns);
+      if (cycle_num != 32'(ns / 1_000_000) || cycle_ns != 32'(ns % 1_000_000))
+        tb_error($sformatf(
+                 "cycle %0d and %0d ns latched with time %0d ns, cycles of 1,000,000 ns",
+                 cycle_num,
+                 cycle_ns,
+                 ns
+                 ));
     end
     finish_and_check('{33, 4095});
   endtask
@@ -1354,12 +1367,15 @@ class hg_tests;
   endtask
 
   task run_mac_errors();
+    bit [31:0] idle_free;
+    bit [31:0] value;
     add_port_streams();
+    env.bus.read(RegFreeCells, idle_free);
 
     // each error alone between good frames, back to back on every port
     for (int port = 0; port < 8; port++) begin
       bit [47:0] mac = stream_mac(100 + (port + 5) % 8);
-      for (int kind = 0; kind < 9; kind++) begin
+      for (int kind = 0; kind < 10; kind++) begin
         hg_frame frame;
         env.drivers[port].send(env.make_frame(
                                mac, port, kind % 3 == 0 ? 60 : 60 + $urandom_range(1000)));
@@ -1370,8 +1386,8 @@ class hg_tests;
           end
           1: frame = env.make_frame(mac, port, 40);
           2: frame = env.make_frame(mac, port, 59);
-          3: frame = env.make_frame(mac, port, 9213);
-          4: frame = env.make_frame(mac, port, 9400);
+          3: frame = env.make_frame(mac, port, 9213 + port);
+          4: frame = env.make_frame(mac, port, 9400 + 3 * port);
           5: begin
             frame = env.make_frame(mac, port, 500);
             frame.code_error_at = 100 + port;
@@ -1385,9 +1401,15 @@ class hg_tests;
             frame = env.make_frame(mac, port, 120);
             frame.bad_preamble = 1'b1;
           end
-          default: begin
+          8: begin
             frame = env.make_frame(mac, port, 120);
             frame.bad_sfd = 1'b1;
+          end
+          default: begin
+            // a runt of one word that still holds its destination address,
+            // so it is looked up and stored before admission drops it
+            frame = env.make_frame(mac, port, 60);
+            frame.data = frame.data[0:7];
           end
         endcase
         frame.force_lane = (kind + port) % 2 == 0 ? 0 : 4;
@@ -1404,12 +1426,15 @@ class hg_tests;
       env.host_driver.send(frame);
     end
     finish_and_check('{100, 101, 102, 103, 104, 105, 106, 107});
+    env.bus.read(RegFreeCells, value);
+    if (value != idle_free)
+      tb_error($sformatf("FREE_CELLS %0d after the errored frames, %0d before", value, idle_free));
     results = $sformatf(
         {
           "per port: %s between good frames, %0d frames in all, forwarded %0d, FCS %0d, ",
           "RUNT %0d, OVERSIZE %0d, CODE %0d, RX_DROPPED %0d"
         },
-        "FCS, RUNT 40 and 59, OVERSIZE 9217 and 9404 wire bytes, CODE /E/ and idle, bad preamble, bad SFD",
+        "FCS, RUNT 8, 40 and 59, OVERSIZE 9217 to 9224 and 9404 to 9425 wire bytes, CODE /E/ and idle, bad preamble, bad SFD",
         env.model.expects.size(),
         env.model.count_final(
             ReasonForwarded

@@ -74,4 +74,55 @@ PyPI) and runs `make ci`, which is `make lint elab test mutants`.
 
 ## Measured results
 
+Figures come from `make test` on seed 1 (the results line of each named test)
+and from `make synth-unit` at the slow corner. Targets are the requirements'.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Best-effort loss at full load, random 64 to 1,518-byte frames | none lost | 0 of 1,734 frames lost, 9.69 to 9.80 Gb/s per port | `make test-throughput_random` |
+| Best-effort loss at full load, 64 and 9,216-byte mix | none lost | 0 of 512 frames lost, 9.84 to 9.97 Gb/s per port | `make test-throughput_mix` |
+| 64-byte frames on all eight ports | line rate | 14.865 to 14.881 Mframes/s per port, none lost | `make test-line_rate_64` |
+| 69-byte frames on all eight ports | line rate | 14.029 to 14.046 Mframes/s per port, none lost | `make test-line_rate_69` |
+| Ingress timestamp error, links drifting by ppm | within 5.2 ns | -5.22 to -2.92 ns | `make test-timestamps` |
+| TT dispatch accuracy | within 6.4 ns | not measured, TT dispatch not built | none |
+| Synchronization to the masters' midpoint | within 20 ns | not measured, synchronization not built | none |
+| Reconfiguration, 20 commits under load | no TT frame lost | not measured, reconfiguration not built | none |
+| Core clock, post-synthesis, per unit | 575 MHz | see the timing table below | `make synth-unit UNIT=...` |
+
+Worst setup slack at the slow corner after synthesis and pre-placement
+buffering, per unit (`make synth-unit UNIT=<unit>`). The full design has not
+been synthesized as a whole (`make synth`), and no layout has been run.
+
+| Unit | Cells | Worst slack (ps) |
+|---|---|---|
+| hg_dispatch | 5,963 | 144 |
+| hg_time_base | 13,641 | 437 |
+| hg_egress_port | 10,536 | 743 |
+| hg_ingress_port | 31,874 | 616 |
+| hg_policer | 27,731 | 52 |
+| hg_queue_manager | 165,713 | 483 |
+| hg_mgmt | 71,789 | 438 |
+| hg_mac | 72,416 | 936 |
+| hg_classifier | 54,001 | -725 |
+| hg_buffer_manager | not finished | none |
+
 ## Known issues
+
+| Item | Reason |
+|---|---|
+| Time-triggered dispatch (dispatch tables, guard bands, TT slot service) | Not built yet. TT frames are admitted into their slots but no dispatcher sends them. The dispatch accuracy target is not measured. |
+| Synchronization to sync masters and the transparent clock | Not built yet. With `SYNC_ENABLE` set the time base never reports synchronized, so TT frames are dropped as `TT_UNSYNC`. Sync frames are forwarded without correction. The synchronization target is not measured. |
+| Reconfiguration controller and validator | Not built yet. The active bank is chosen by register only. The reconfiguration target is not measured. |
+| TT target cycle | Admission targets the cycle after arrival until the validator rules exist. |
+| Proofs of epoch atomicity, no lower-class overlap of a TT slot and TT frames sent in their slot | Not written, because the units they cover are not built. |
+| `make coverage` | Not built yet. |
+| `make synth` on the whole design and `make pnr` | Not run. Units were synthesized one at a time; the buffer manager only at 512 cells. |
+| Classifier timing | The insertion engine's hash path failed 575 MHz by 725 ps after synthesis (see the timing table). |
+| Bounded proofs | The buffer conservation check reaches depth 29 (about 12 cycles after the initialization sweep) and the cuckoo check depth 32 with 16 key values. Neither is a full proof. |
+| Queue link double-bit errors | The discarded frames' cells and their admission charge are lost until the next core reset and are not included in `LOST_CELLS`, because the buffer cannot know them. Other copies of a multicast frame in the discarded queue keep its cells too. |
+| Correctable cell-link errors | Corrected on read but not written back. |
+| Ingress timestamp bound | The measured error reaches -5.22 ns against the 5.2 ns bound, within the test's allowance of one core cycle for reading the time. |
+| Area | The ingress ports keep per-frame FIFOs and time snapshots in flops (about 50,000 flops for nine ports), and the queue manager maps onto about 1,100 register-file macros. Neither has been optimized. |
+| Host input | `tkeep` must be contiguous from byte 0 with a non-empty last beat. This is asserted, not handled. |
+| Transmit underrun | Asserted never to happen. If it did, the frame would end with an error character but be counted as `SENT`. |
+| File size | `hg_egress_port.sv` and `hg_regfile.sv` are longer than the 600-line guide. |
