@@ -132,7 +132,6 @@ module hg_cuckoo_insert
   logic                            path_write;
   logic                            path_way;
   slot_t                           path_slot;
-  logic                            walk_hash_load;
 
   assign key       = '{mac: req_q.mac, vid: req_q.vid};
   assign new_entry = '{valid: 1'b1, key: key, stream: req_q.stream};
@@ -143,6 +142,48 @@ module hg_cuckoo_insert
       lfsr_q <= LFSR_SEED;
     end else begin
       lfsr_q <= (lfsr_q >> 1) ^ (lfsr_q[0] ? LFSR_TAPS : '0);
+    end
+  end
+
+  // The victim is drawn a cycle ahead and held through the bucket read, so the read data passes
+  // only a one-hot select into victim_q and the next bucket is hashed from a register.
+  logic                                        victim_way_q;
+  slot_t                                       victim_slot_q;
+  logic             [HG_WAYS-1:0][ENTRIES-1:0] victim_select_q;
+  hg_cuckoo_entry_t                            victim;
+  hg_cuckoo_entry_t                            victim_q;
+  logic                                        next_victim_way;
+  slot_t                                       next_victim_slot;
+
+  assign next_victim_way  = (state_q == ST_WALK_READ) ? walk_way_q : lfsr_q[SLOT_W];
+  assign next_victim_slot = lfsr_q[SLOT_W-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      victim_way_q          <= 1'b0;
+      victim_slot_q         <= '0;
+      victim_select_q       <= '0;
+      victim_select_q[0][0] <= 1'b1;
+    end else if (state_q != ST_CAND_WAIT && state_q != ST_WALK_WAIT) begin
+      victim_way_q  <= next_victim_way;
+      victim_slot_q <= next_victim_slot;
+      for (int unsigned way = 0; way < HG_WAYS; way++) begin
+        for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+          victim_select_q[way][entry] <= 1'(way) == next_victim_way
+              && slot_t'(entry) == next_victim_slot;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    victim = '0;
+    for (int unsigned way = 0; way < HG_WAYS; way++) begin
+      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+        if (victim_select_q[way][entry]) begin
+          victim |= way_rd_data_i[way][entry];
+        end
+      end
     end
   end
 
@@ -194,7 +235,6 @@ module hg_cuckoo_insert
     move_d          = move_q;
     walk_way_d      = walk_way_q;
     walk_entry_d    = walk_entry_q;
-    walk_hash_load  = 1'b0;
     path_write      = 1'b0;
     path_way        = walk_way_q;
     path_slot       = '0;
@@ -267,16 +307,15 @@ module hg_cuckoo_insert
           rsp_d = '{status: HG_TBL_FULL, stream: '0, rec: '0};
         end else begin
           // first step of a new random path from one candidate bucket
-          rsp_valid_d    = 1'b0;
-          state_d        = ST_WALK_READ;
-          tries_d        = tries_q + 1'b1;
-          walk_hash_load = 1'b1;
-          path_write     = 1'b1;
-          path_way       = lfsr_q[0];
-          path_slot      = lfsr_q[SLOT_W:1];
-          walk_way_d     = !lfsr_q[0];
-          walk_entry_d   = bucket_q[lfsr_q[0]][lfsr_q[SLOT_W:1]];
-          depth_d        = depth_t'(1);
+          rsp_valid_d  = 1'b0;
+          state_d      = ST_WALK_READ;
+          tries_d      = tries_q + 1'b1;
+          path_write   = 1'b1;
+          path_way     = victim_way_q;
+          path_slot    = victim_slot_q;
+          walk_way_d   = !victim_way_q;
+          walk_entry_d = victim_q;
+          depth_d      = depth_t'(1);
         end
       end
 
@@ -304,12 +343,11 @@ module hg_cuckoo_insert
           path_write = 1'b0;
           state_d    = ST_CAND_READ;
         end else begin
-          path_slot      = lfsr_q[SLOT_W-1:0];
-          walk_way_d     = !walk_way_q;
-          walk_entry_d   = bucket_q[walk_way_q][lfsr_q[SLOT_W-1:0]];
-          depth_d        = depth_q + 1'b1;
-          state_d        = ST_WALK_READ;
-          walk_hash_load = 1'b1;
+          path_slot    = victim_slot_q;
+          walk_way_d   = !walk_way_q;
+          walk_entry_d = victim_q;
+          depth_d      = depth_q + 1'b1;
+          state_d      = ST_WALK_READ;
         end
       end
 
@@ -404,6 +442,7 @@ module hg_cuckoo_insert
       cand_bucket_q <= '0;
       bucket_q      <= '0;
       walk_bucket_q <= '0;
+      victim_q      <= '0;
       path_way_q    <= '0;
       path_bucket_q <= '0;
       path_slot_q   <= '0;
@@ -416,9 +455,11 @@ module hg_cuckoo_insert
       end
       if (state_q == ST_CAND_WAIT || state_q == ST_WALK_WAIT) begin
         bucket_q <= way_rd_data_i;
+        victim_q <= victim;
       end
-      if (walk_hash_load) begin
-        walk_bucket_q <= bucket_t'(hg_cuckoo_hash(walk_way_d, walk_entry_d.key));
+      // loaded in every check cycle, used only when the walk goes on
+      if (state_q == ST_CAND_CHECK || state_q == ST_WALK_CHECK) begin
+        walk_bucket_q <= bucket_t'(hg_cuckoo_hash(!victim_way_q, victim_q.key));
       end
       if (path_write) begin
         if (state_q == ST_CAND_CHECK) begin
@@ -437,6 +478,10 @@ module hg_cuckoo_insert
   end
 
 `ifndef SYNTHESIS
+  logic victim_matches;
+
+  assign victim_matches = victim_q == bucket_q[victim_way_q][victim_slot_q];
+
   // a move only overwrites a free entry or the copy written one step earlier
   logic move_target_ok;
 
@@ -454,6 +499,11 @@ module hg_cuckoo_insert
   `HG_INVARIANT(a_move_bound, clk_i, rst_ni, move_q <= depth_q)
   `HG_INVARIANT(a_tries_bound, clk_i, rst_ni, tries_q <= TRY_W'(MAX_TRIES))
   `HG_INVARIANT(a_one_write, clk_i, rst_ni, $onehot0(way_wr_en_o))
+  `HG_INVARIANT(a_victim_select, clk_i, rst_ni, $onehot(victim_select_q))
+  `HG_INVARIANT(a_victim_entry, clk_i, rst_ni,
+                (state_q != ST_CAND_CHECK && state_q != ST_WALK_CHECK) || victim_matches)
+  `HG_INVARIANT(a_victim_in_walk_way, clk_i, rst_ni,
+                state_q != ST_WALK_CHECK || victim_way_q == walk_way_q)
 
   `HG_ASSERT(a_request_held, clk_i, rst_ni,
              table_req_valid_i && !table_req_ready_o |=> table_req_valid_i)
