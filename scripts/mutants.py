@@ -173,7 +173,7 @@ def prove_equivalent(row, root, copy, log):
                          f"--top {module}\nprep -top {module}\n\n")
         handle.write("[strategy sby]\nuse sby\ndepth 2\nengine smtbmc yices\n")
     with open(log, "w") as output:
-        result = subprocess.run(["eqy", "-f", script, "-d", os.path.join(folder, "run"), "-j", "1"],
+        result = subprocess.run(["eqy", "-f", script, "-d", os.path.join(folder, "run"), "-j", "4"],
                                 stdout=output, stderr=subprocess.STDOUT,
                                 env=dict(os.environ, TMPDIR="/tmp"))
     return "equivalent" if result.returncode == 0 else "survived"

@@ -90,10 +90,11 @@ and from `make synth-unit` at the slow corner. Targets are the requirements'.
 | Core clock, post-synthesis, per unit | 575 MHz | see the timing table below | `make synth-unit UNIT=...` |
 
 Worst setup slack at the slow corner after synthesis and pre-placement
-buffering, per unit (`make synth-unit UNIT=<unit>`). The full design has not
+buffering, per unit (`make synth-unit UNIT=<unit>`). The slack of a unit
+alone includes its ports at 20% of the period each way. The full design has not
 been synthesized as a whole (`make synth`), and no layout has been run.
 
-| Unit | Cells | Worst slack (ps) |
+| Unit | Cells, or the size run | Worst slack (ps) |
 |---|---|---|
 | hg_dispatch | 5,963 | 144 |
 | hg_time_base | 13,641 | 437 |
@@ -103,8 +104,8 @@ been synthesized as a whole (`make synth`), and no layout has been run.
 | hg_queue_manager | 165,713 | 483 |
 | hg_mgmt | 71,789 | 438 |
 | hg_mac | 72,416 | 936 |
-| hg_classifier | 54,001 | -725 |
-| hg_buffer_manager | not finished | none |
+| hg_classifier | full size | 588 |
+| hg_buffer_manager | at 512 cells | 165 |
 
 ## Known issues
 
@@ -117,7 +118,7 @@ been synthesized as a whole (`make synth`), and no layout has been run.
 | Proofs of epoch atomicity, no lower-class overlap of a TT slot and TT frames sent in their slot | Not written, because the units they cover are not built. |
 | `make coverage` | Not built yet. |
 | `make synth` on the whole design and `make pnr` | Not run. Units were synthesized one at a time; the buffer manager only at 512 cells. |
-| Classifier timing | The insertion engine's hash path failed 575 MHz by 725 ps after synthesis (see the timing table). |
+| Buffer manager timing at full size | Synthesized at 512 cells only, where its logic is the same but the RAM buffer trees and the reference-count macro read are smaller. |
 | Bounded proofs | The buffer conservation check reaches depth 29 (about 12 cycles after the initialization sweep) and the cuckoo check depth 32 with 16 key values. Neither is a full proof. |
 | Queue link double-bit errors | The discarded frames' cells and their admission charge are lost until the next core reset and are not included in `LOST_CELLS`, because the buffer cannot know them. Other copies of a multicast frame in the discarded queue keep its cells too. |
 | Correctable cell-link errors | Corrected on read but not written back. |
