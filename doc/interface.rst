@@ -441,6 +441,19 @@ BE3, BE2 by strict priority, then BE1 and BE0 by deficit round robin with a
 quantum in bytes per port and class. A queue that becomes empty loses its
 deficit.
 
+In deficit round robin, BE1 and BE0 take turns while no strict-priority queue
+has a frame. A queue that gets the turn adds its quantum to its deficit (a
+quantum of zero counts as 1,518 bytes) and sends frames while the deficit
+covers the length of its head frame, each frame taking its length from the
+deficit. When the head is longer than the deficit, the turn passes and the
+deficit is kept.
+
+A frame is chosen when its egress port can take it, and an egress port takes
+a new frame only while at most 248 byte times of earlier frames remain to be
+sent (512 bytes on the host port). A frame of a higher class that arrives
+while a port is busy therefore waits at most for those bytes and its own fetch
+latency.
+
 When a frame's record sets ``pcp_rewrite`` and the frame carries an outer tag,
 the PCP field of that tag (bits 7:5 of byte 14) is replaced on egress. Nothing
 else in a frame is changed, except the correction field of sync frames.
