@@ -128,7 +128,8 @@ and medium for a budget or a target that could not be met as planned.
      - The RC policer's recurrence on 64-bit times did not fit the clock.
      - medium
      - RC policing runs on 32-bit wrapping times with an interlock.
-     - ``make synth-unit UNIT=hg_policer``, top-level test ``rc_policing``.
+     - ``make synth-unit UNIT=hg_policer`` (52 ps of slack at the slow
+       corner after synthesis), top-level test ``rc_policing``.
    * - R2-1
      - A free list that ran low could never be refilled, because splices were
        barred from lists under the pop latency, so exhaustion ended in a hang.
