@@ -217,6 +217,14 @@ class hg_tests;
       realtime sampled;
       bit [31:0] cycle_num;
       bit [31:0] cycle_ns;
+      bit [31:0] status;
+
+      // the cycle fields are recomputed after a set, STATUS.CYCLE_VALID says when
+      for (int poll = 0; poll < 100; poll++) begin
+        env.bus.read(RegStatus, status);
+        if (status[2]) break;
+      end
+      if (!status[2]) tb_error("STATUS.CYCLE_VALID stays low after a time set");
       env.api.read_time(ns, sampled);
       if (ns < 64'h12_8000_0000 || ns > 64'h12_8000_0000 + 1000)
         tb_error($sformatf("time reads 0x%016x after setting 0x1280000000", ns));
