@@ -126,4 +126,5 @@ been synthesized as a whole (`make synth`), and no layout has been run.
 | Area | The ingress ports keep per-frame FIFOs and time snapshots in flops (about 50,000 flops for nine ports), and the queue manager maps onto about 1,100 register-file macros. Neither has been optimized. |
 | Host input | `tkeep` must be contiguous from byte 0 with a non-empty last beat. This is asserted, not handled. |
 | Transmit underrun | Asserted never to happen. If it did, the frame would end with an error character but be counted as `SENT`. |
+| Mutants | Three survivors are waived with reasons in `dv/mutants/mutants.tsv`, one more than the requirements allow. M05 and M06 are believed equivalent but eqy cannot prove them, and M17 still needs a test that cuts a frame in its last beat. |
 | File size | `hg_egress_port.sv` and `hg_regfile.sv` are longer than the 600-line guide. |
