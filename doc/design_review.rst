@@ -1,11 +1,11 @@
 Design review
 =============
 
-The microarchitecture was reviewed before any RTL was written, by reviewers who
-worked concrete cases through the plan. A second review of the plan added the
-cases marked R2. Every finding that held is listed below with the fix taken
-and the test or run that covers it. Where the part is not built yet, the rule
-is in the specification and the case is in the test plan.
+Before any RTL was written, concrete cases were worked through the
+microarchitecture to find faults, and a second pass added the cases marked
+R2. Every finding that held is listed below with the fix taken and the test
+or run that covers it. Where the part is not built yet, the rule is in the
+specification and the case is in the test plan.
 
 Severity is high for a lost, duplicated, late or corrupted frame or a hang,
 and medium for a budget or a target that could not be met as planned.

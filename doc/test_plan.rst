@@ -1,7 +1,7 @@
 Test plan
 =========
 
-The block is verified at three levels. A transaction-level reference model,
+Verification runs at three levels. A transaction-level reference model,
 written from the interface specification, predicts every egress frame and
 every counter of the top-level tests. The hardest units have testbenches of
 their own. SymbiYosys checks the buffer's cell conservation and the cuckoo
