@@ -61,8 +61,10 @@ AXI4-Stream.
 
 ## Running
 
-`bash .ci/run` installs what the flow needs (tshark from Debian, scapy from
-PyPI) and runs `make ci`, which is `make lint elab test mutants`.
+`bash .ci/run` installs what the flow needs (tshark, ccache and rsync from
+Debian, scapy from PyPI) and runs `make ci`, which is `make lint elab test
+mutants`. On an 8-core machine it took about 21 minutes, most of it in the
+mutant runs.
 
 | Target | What it does |
 |---|---|
@@ -88,6 +90,7 @@ and from `make synth-unit` at the slow corner. Targets are the requirements'.
 | Synchronization to the masters' midpoint | within 20 ns | not measured, synchronization not built | none |
 | Reconfiguration, 20 commits under load | no TT frame lost | not measured, reconfiguration not built | none |
 | Core clock, post-synthesis, per unit | 575 MHz | see the timing table below | `make synth-unit UNIT=...` |
+| Planted one-line faults caught | 30, at most two waived | 26 killed, 1 proved equivalent by eqy, 3 waived | `make mutants` |
 
 Worst setup slack at the slow corner after synthesis and pre-placement
 buffering, per unit (`make synth-unit UNIT=<unit>`). The slack of a unit
