@@ -1,7 +1,7 @@
 HG_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 export HG_ROOT
 
-TEST_BUILD := $(HG_ROOT)/build/test
+TEST_BUILD ?= $(HG_ROOT)/build/test
 TEST_BIN := $(TEST_BUILD)/obj/Vhg_tb_top
 TEST_JOBS ?= $(shell nproc)
 TEST_SEED ?= 1

@@ -24,6 +24,7 @@ package hg_pkg;
   localparam int unsigned HG_BUCKETS = 512;
   localparam int unsigned HG_BUCKET_ENTRIES = 4;
   localparam int unsigned HG_DISPATCH_ENTRIES = 1024;
+  localparam int unsigned HG_ENTRY_W = 10;
 
   // frame limits in bytes, FCS included where the wire counts it
   localparam int unsigned HG_MIN_FRAME = 64;
@@ -42,6 +43,18 @@ package hg_pkg;
   localparam int unsigned HG_CYCLE_NUM_W = 32;
   localparam int unsigned HG_COUNT_W = 16;
   localparam int unsigned HG_FETCH_LATENCY_NS = 160;
+
+  // schedule timing
+  localparam int unsigned HG_DISPATCH_LEAD_NS = 256;
+  localparam int unsigned HG_ADMISSION_LATENCY_NS = 512;
+  localparam int unsigned HG_LAUNCH_ERROR_NS = 8;
+  localparam int unsigned HG_ACTIVATION_MARGIN_NS = 4096;
+  localparam int unsigned HG_RETIRE_NS = 16384;
+
+  // synchronization
+  localparam int unsigned HG_MASTERS = 8;
+  localparam int unsigned HG_MASTER_W = 3;
+  localparam logic [15:0] HG_SYNC_ETHERTYPE = 16'h88B5;
 
   // 1e9 / 575e6 ns in 32 fractional bits
   localparam logic [63:0] HG_NOMINAL_INCREMENT = 64'h0000_0001_BD37_A6F5;
@@ -68,6 +81,8 @@ package hg_pkg;
   typedef logic [HG_QUEUE_W-1:0] hg_queue_t;
   typedef logic [47:0] hg_mac_addr_t;
   typedef logic [11:0] hg_vid_t;
+  typedef logic [HG_ENTRY_W-1:0] hg_entry_idx_t;
+  typedef logic [HG_ENTRY_W:0] hg_entry_count_t;
 
   // traffic classes, queue index equals class for RC and BE
   typedef enum logic [3:0] {
@@ -113,15 +128,17 @@ package hg_pkg;
   } hg_in_reason_e;
 
   // per egress port counters
-  typedef enum logic [2:0] {
-    HG_EG_SENT          = 3'd0,
-    HG_EG_ECC_ABORT     = 3'd1,
-    HG_EG_TT_LATE       = 3'd2,
-    HG_EG_RESET_DROP    = 3'd3,
-    HG_EG_LATE_LAUNCH   = 3'd4,
-    HG_EG_QUEUE_DISCARD = 3'd5,
-    HG_EG_SCRUBBED      = 3'd6,
-    HG_EG_OVERSIZE_DROP = 3'd7
+  typedef enum logic [3:0] {
+    HG_EG_SENT          = 4'd0,
+    HG_EG_ECC_ABORT     = 4'd1,
+    HG_EG_TT_LATE       = 4'd2,
+    HG_EG_RESET_DROP    = 4'd3,
+    HG_EG_LATE_LAUNCH   = 4'd4,
+    HG_EG_QUEUE_DISCARD = 4'd5,
+    HG_EG_SCRUBBED      = 4'd6,
+    HG_EG_GAP_DROP      = 4'd7,
+    HG_EG_TT_EMPTY      = 4'd8,
+    HG_EG_UNDERRUN      = 4'd9
   } hg_eg_kind_e;
 
   // RAMs with ECC logs
@@ -173,6 +190,7 @@ package hg_pkg;
     hg_cycle_ns_t  cycle_len_ns;
     logic          cycle_valid;
     logic          synced;
+    logic          stepped;
   } hg_timebus_t;
 
   typedef struct packed {
@@ -369,11 +387,59 @@ package hg_pkg;
   typedef struct packed {
     hg_cell_t  handle;
     hg_len_t   length;
-    hg_class_e tclass;
-    logic      discard;
-    logic      launch_valid;
+    hg_class_e   tclass;
+    logic        discard;
+    hg_eg_kind_e discard_kind;
+    logic        launch_valid;
     hg_ns_t    launch_ns;
+    hg_ns_t    launch_cont_ns;
   } hg_fetch_t;
+
+  // schedule banks and epochs
+
+  typedef struct packed {
+    hg_cycle_ns_t offset;
+    hg_stream_t   stream;
+    logic         next_cycle;
+  } hg_entry_t;
+
+  typedef struct packed {
+    logic          write;
+    logic          bank;
+    hg_entry_idx_t index;
+    hg_entry_t     entry;
+  } hg_entry_req_t;
+
+  typedef struct packed {
+    hg_entry_count_t length;
+    hg_cycle_ns_t    largest_gap;
+  } hg_table_info_t;
+
+  typedef struct packed {
+    logic          running;
+    logic          active;
+    hg_cycle_num_t since_cycle;
+    logic          pending;
+    hg_cycle_num_t pending_cycle;
+  } hg_epoch_t;
+
+  typedef struct packed {
+    logic       bank;
+    hg_stream_t stream;
+  } hg_stream_rd_t;
+
+  // sync frame fields passed from ingress to the sync unit
+
+  typedef struct packed {
+    hg_port_t               port;
+    hg_stream_t             stream;
+    logic [HG_MASTER_W-1:0] master;
+    logic                   malformed;
+    hg_cycle_num_t          int_cycle;
+    hg_ns_t                 master_ns;
+    logic [63:0]            correction;
+    hg_ns_t                 ingress_ns;
+  } hg_sync_frame_t;
 
   // statistics events
 
@@ -402,6 +468,20 @@ package hg_pkg;
     logic [17:0] address;
     logic [7:0]  syndrome;
   } hg_ecc_event_t;
+
+  // register sub-blocks behind the AXI4-Lite slave
+
+  typedef struct packed {
+    logic        write;
+    logic [11:0] address;
+    logic [31:0] wdata;
+    logic [3:0]  wstrb;
+  } hg_reg_req_t;
+
+  typedef struct packed {
+    logic        error;
+    logic [31:0] rdata;
+  } hg_reg_rsp_t;
 
   // static configuration from the register file
 
