@@ -24,7 +24,7 @@ package hg_pkg;
   localparam int unsigned HG_BUCKETS = 512;
   localparam int unsigned HG_BUCKET_ENTRIES = 4;
   localparam int unsigned HG_DISPATCH_ENTRIES = 1024;
-  localparam int unsigned HG_ENTRY_W = 10;
+  localparam int unsigned HG_TABLE_INDEX_W = 10;
 
   // frame limits in bytes, FCS included where the wire counts it
   localparam int unsigned HG_MIN_FRAME = 64;
@@ -81,8 +81,8 @@ package hg_pkg;
   typedef logic [HG_QUEUE_W-1:0] hg_queue_t;
   typedef logic [47:0] hg_mac_addr_t;
   typedef logic [11:0] hg_vid_t;
-  typedef logic [HG_ENTRY_W-1:0] hg_entry_idx_t;
-  typedef logic [HG_ENTRY_W:0] hg_entry_count_t;
+  typedef logic [HG_TABLE_INDEX_W-1:0] hg_entry_idx_t;
+  typedef logic [HG_TABLE_INDEX_W:0] hg_entry_count_t;
 
   // traffic classes, queue index equals class for RC and BE
   typedef enum logic [3:0] {
