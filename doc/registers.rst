@@ -14,6 +14,16 @@ after its address has been accepted, except for the counter data registers,
 which wait for a counter snapshot in progress. The next read address is
 accepted after the read data has been taken.
 
+Offsets 0x0A00 to 0x0AFF (schedule registers) and 0x0B00 to 0x0BFF
+(synchronization registers) are served by their own register blocks. An
+access to one of these regions is performed when its block answers, at least
+three cycles later than an access elsewhere, and it completes with that
+block's response. Accesses to the two regions are performed one at a time.
+When a read and a write to them are both waiting, the write goes first unless
+the last access performed in the two regions was a write. An access to another
+offset is never delayed by them, so the read and write channels stay
+independent.
+
 Every ready output is low while the core is in reset and until initialization
 has finished (``READY`` in ``STATUS``). ``awprot`` and ``arprot`` are ignored,
 and so are the two low address bits.
@@ -37,6 +47,9 @@ and so are the two low address bits.
    * - Write refused by the bank lock, or a table command while busy
      - SLVERR
      - None (see below).
+   * - Access to 0x0A00 to 0x0BFF
+     - From the block
+     - As specified for the schedule and synchronization registers.
    * - Read of a write-only register
      - OKAY
      - Data is zero.
@@ -353,6 +366,16 @@ registers are repeated for bank ``b`` = 0, 1, sharing registers for class
      - RO
      - 0x0
      - Snapshot dropped frames bits 63:32 (stream rows only).
+   * - 0x0A00 to 0x0AFF
+     - Schedule
+     -
+     -
+     - Validation, commits and dispatch tables (Schedule registers).
+   * - 0x0B00 to 0x0BFF
+     - Synchronization
+     -
+     -
+     - Sync masters and servo (Synchronization registers).
 
 Offsets not listed are unmapped. Bits not listed in a field table read as
 zero and ignore writes.
@@ -396,27 +419,33 @@ Control and status
      - Enables clock synchronization. While 0 the time base runs free.
    * - 1
      - ``ACTIVE_BANK``
-     - Stream table and rate bank used by admission.
+     - Active bank of the stream table, the BE rates and the dispatch tables.
    * - 2
      - ``SCHEDULE_STARTED``
-     - Locks the active bank against writes.
+     - The schedule is started.
 
-``ACTIVE_BANK`` takes the written value only when ``SCHEDULE_STARTED`` is 0
-before the write or is written as 0. A write that leaves the schedule started
-keeps the active bank unchanged and completes with OKAY. Clearing
-``SCHEDULE_STARTED`` stops the schedule and unlocks both banks.
+``SYNC_ENABLE`` is held in this register. ``ACTIVE_BANK`` and
+``SCHEDULE_STARTED`` belong to the reconfiguration controller. A write of
+``CONTROL`` with ``wstrb[0]`` set passes bits 1 and 2 to the controller as a
+request, which it takes or refuses as specified under Starting and stopping,
+and the write completes with OKAY either way. Reads return the controller's
+state, which includes the effect of a write from the cycle after the write is
+performed.
 
 Configuration banks
 ~~~~~~~~~~~~~~~~~~~
 
-The stream table and the BE rate registers each have two banks. While
-``SCHEDULE_STARTED`` is 0 both banks can be written, and ``ACTIVE_BANK``
-selects the bank used by admission. While it is 1 only the shadow bank (the
-one that is not ``ACTIVE_BANK``) can be written. A write of ``BE_RATE`` or
-``BE_BURST`` in the active bank then completes with SLVERR, changes nothing and
-sets ``IRQ_STATUS.WRITE_REFUSED``. A ``STREAM_WRITE`` to the active bank
-completes with status ``LOCKED``, sends nothing to the table and sets
-``WRITE_REFUSED`` as well. Reads of either bank are always allowed.
+The stream table and the BE rate registers each have two banks. The
+reconfiguration controller decides which banks can be written, as specified
+under Write locks and validated state. While the schedule is stopped both
+banks can be written. A write of ``BE_RATE`` or ``BE_BURST`` in a bank that
+cannot be written completes with SLVERR, changes nothing and sets
+``IRQ_STATUS.WRITE_REFUSED``. A ``STREAM_WRITE`` to such a bank completes with
+status ``LOCKED``, sends nothing to the table and sets ``WRITE_REFUSED`` as
+well. Reads of either bank are always allowed. Every write of ``BE_RATE`` or
+``BE_BURST`` that is performed counts as a write to its bank for the validated
+state, and so does every ``STREAM_WRITE`` that is not refused, once when it
+starts and again when it completes.
 
 Time
 ~~~~
@@ -503,7 +532,7 @@ starts, so they can be rewritten while it is busy.
    * - 3
      - ``STREAM_WRITE``
      - bank, stream, record
-     - ``OK``, or ``LOCKED`` for the active bank of a started schedule.
+     - ``OK``, or ``LOCKED`` for a bank that cannot be written.
    * - 4
      - ``STREAM_READ``
      - bank, stream
@@ -564,7 +593,7 @@ looked up while it runs. The same holds for a deleted key, which is no longer
 found once ``DELETE`` has completed. A frame looked up in the cycle of a
 ``STREAM_WRITE`` sees either the old or the new record of that stream, whole.
 The bank lock is checked when a command starts, so a ``STREAM_WRITE`` started
-before the schedule is started completes normally.
+while its bank could be written completes normally.
 
 Statistics counters
 ~~~~~~~~~~~~~~~~~~~
@@ -589,10 +618,11 @@ byte count, and the stream block with a dropped-frame count as well.
        bytes.
    * - 1
      - Egress
-     - 8 p + kind (0 to 71)
+     - 16 p + kind (0 to 143)
      - One frame and its length for every egress event of port ``p`` under
-       its kind. ``QUEUE_DISCARD`` counts every discarded frame with zero
-       bytes.
+       its kind, from the egress port and, for MAC ports, from the
+       dispatcher. ``QUEUE_DISCARD`` counts every discarded frame with zero
+       bytes. Rows of kinds 10 to 15 stay zero.
    * - 2
      - Stream
      - stream (0 to ``STREAMS`` - 1)
@@ -740,13 +770,28 @@ clear of the same bit fall in the same cycle the bit stays set.
      - A table command completes.
    * - 11
      - ``WRITE_REFUSED``
-     - A write is refused by the bank lock.
+     - A write is refused by the bank lock: ``BE_RATE``, ``BE_BURST``, a
+       ``STREAM_WRITE``, ``TABLE_LENGTH`` or a dispatch entry write.
    * - 12
      - ``INJECT_DONE``
      - An armed error injection has been done.
+   * - 13
+     - ``VALIDATE_DONE``
+     - A validation of the shadow bank has finished, with any result.
+   * - 14
+     - ``COMMIT_ACTIVATED``
+     - A commit has been activated at its boundary.
+   * - 15
+     - ``COMMIT_REFUSED``
+     - A commit or a start has been refused.
+   * - 16
+     - ``SYNC_STATE``
+     - The synchronization state has changed.
 
-The event counter inputs are flow controlled, so no counter event can be lost
-and no status bit reports an overflow.
+Bits 13 to 15 are set by the reconfiguration controller and bit 16 by the
+synchronization unit, under the conditions specified under Reconfiguration and
+Synchronization. The event counter inputs are flow controlled, so no counter
+event can be lost and no status bit reports an overflow.
 
 Initialization
 ~~~~~~~~~~~~~~
@@ -756,3 +801,7 @@ cycles, in parallel with the sweeps of the other units. The core is ready, and
 ``STATUS.READY`` reads 1, in the cycle after every sweep has finished. Every
 register is then at its reset value. Events that arrive during the sweep wait
 and are counted after it. ``FREE_CELLS`` is meaningful once ready.
+
+.. include:: registers_schedule.rst
+
+.. include:: registers_sync.rst

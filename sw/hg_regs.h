@@ -80,6 +80,69 @@
 #define HG_REG_CNT_DROPS_LO  0x0920u
 #define HG_REG_CNT_DROPS_HI  0x0924u
 
+/* schedule registers, 0x0A00 to 0x0AFF */
+#define HG_REG_SCHEDULE_BASE 0x0A00u
+
+/* synchronization registers, 0x0B00 to 0x0BFF */
+#define HG_REG_SYNC_BASE 0x0B00u
+#define HG_REG_SYNC_STATUS      0x0B00u
+#define HG_REG_SYNC_COLLECTION  0x0B04u
+#define HG_REG_SYNC_OFFSET      0x0B08u
+#define HG_REG_SYNC_RATE        0x0B0Cu
+#define HG_REG_SYNC_CYCLE_LEN   0x0B10u
+#define HG_REG_SYNC_CLOSE_DELAY 0x0B14u
+#define HG_REG_SYNC_WINDOW      0x0B18u
+#define HG_REG_SYNC_PRECISION   0x0B1Cu
+#define HG_REG_SYNC_LIMITS      0x0B20u
+#define HG_REG_SYNC_GAIN        0x0B24u
+#define HG_REG_SYNC_RATE_LIMIT  0x0B28u
+
+/* records ignored per reason, r = HG_SYNC_DROP_* */
+#define HG_REG_SYNC_DROP(r) (0x0B40u + 0x4u * (r))
+#define HG_SYNC_DROP_STEP      0u
+#define HG_SYNC_DROP_MALFORMED 1u
+#define HG_SYNC_DROP_SOURCE    2u
+#define HG_SYNC_DROP_CYCLE     3u
+#define HG_SYNC_DROP_WINDOW    4u
+#define HG_SYNC_DROP_DUPLICATE 5u
+
+#define HG_REG_SYNC_CLOSES 0x0B60u
+#define HG_REG_SYNC_SHORT  0x0B64u
+#define HG_REG_SYNC_SPREAD 0x0B68u
+#define HG_REG_SYNC_STEPS  0x0B6Cu
+
+/* per master identifier, m = 0..7 */
+#define HG_SYNC_MASTERS 8u
+#define HG_REG_SYNC_MASTER_CONFIG(m)   (0x0B80u + 0x10u * (m))
+#define HG_REG_SYNC_MASTER_DELAY(m)    (0x0B84u + 0x10u * (m))
+#define HG_REG_SYNC_MASTER_ACCEPTED(m) (0x0B88u + 0x10u * (m))
+#define HG_REG_SYNC_MASTER_OFFSET(m)   (0x0B8Cu + 0x10u * (m))
+#define HG_SYNC_MASTER_CONFIG(enable, port, stream) \
+  (((uint32_t)(enable) & 0x1u) | (((uint32_t)(port) & 0xFu) << 4) | \
+   (((uint32_t)(stream) & 0xFFFu) << 16))
+
+/* SYNC_STATUS */
+#define HG_SYNC_STATE(status) ((status) & 0x3u)
+#define HG_SYNC_STATE_COLDSTART    0u
+#define HG_SYNC_STATE_INTEGRATING  1u
+#define HG_SYNC_STATE_SYNCHRONIZED 2u
+#define HG_SYNC_STATE_LOST         3u
+#define HG_SYNC_STATUS_SYNCED      (1u << 2)
+#define HG_SYNC_COUNT(status)      (((status) >> 4) & 0xFu)
+#define HG_SYNC_GOOD(status)       (((status) >> 8) & 0xFu)
+#define HG_SYNC_BAD(status)        (((status) >> 12) & 0xFu)
+
+/* SYNC_LIMITS and SYNC_GAIN */
+#define HG_SYNC_LIMITS(min_masters, sync_cycles, loss_cycles) \
+  (((uint32_t)(min_masters) & 0xFu) | (((uint32_t)(sync_cycles) & 0xFu) << 8) | \
+   (((uint32_t)(loss_cycles) & 0xFu) << 16))
+#define HG_SYNC_GAIN(kp_shift, ki_shift) \
+  (((uint32_t)(kp_shift) & 0x1Fu) | (((uint32_t)(ki_shift) & 0x1Fu) << 8))
+
+/* sync frames */
+#define HG_SYNC_ETHERTYPE 0x88B5u
+#define HG_SYNC_TYPE      0x01u
+
 /* STATUS */
 #define HG_STATUS_READY       (1u << 0)
 #define HG_STATUS_SYNCED      (1u << 1)
@@ -100,7 +163,11 @@
 #define HG_IRQ_TBL_DONE         (1u << 10)
 #define HG_IRQ_WRITE_REFUSED    (1u << 11)
 #define HG_IRQ_INJECT_DONE      (1u << 12)
-#define HG_IRQ_ALL              0x00001FFFu
+#define HG_IRQ_VALIDATE_DONE    (1u << 13)
+#define HG_IRQ_COMMIT_ACTIVATED (1u << 14)
+#define HG_IRQ_COMMIT_REFUSED   (1u << 15)
+#define HG_IRQ_SYNC_STATE       (1u << 16)
+#define HG_IRQ_ALL              0x0001FFFFu
 
 /* FREE_CELLS, LOST_CELLS, CYCLE_LEN */
 #define HG_CELLS_MASK     0x00003FFFu
@@ -178,7 +245,7 @@
 #define HG_CNT_SELECT(block, row) \
   ((((uint32_t)(block) & 0x3u) << 16) | ((uint32_t)(row) & 0xFFFu))
 #define HG_CNT_ROW_INGRESS(p, reason) (16u * (p) + (reason))
-#define HG_CNT_ROW_EGRESS(p, kind)    (8u * (p) + (kind))
+#define HG_CNT_ROW_EGRESS(p, kind)    (16u * (p) + (kind))
 #define HG_CNT_STATUS_BUSY (1u << 0)
 
 /* ingress reasons */
@@ -207,6 +274,94 @@
 #define HG_EG_LATE_LAUNCH   4u
 #define HG_EG_QUEUE_DISCARD 5u
 #define HG_EG_SCRUBBED      6u
-#define HG_EG_OVERSIZE_DROP 7u
+#define HG_EG_GAP_DROP      7u
+#define HG_EG_TT_EMPTY      8u
+#define HG_EG_UNDERRUN      9u
+
+/* schedule and reconfiguration, 0x0A00 to 0x0AFF */
+#define HG_REG_SCHED_COMMAND    0x0A00u
+#define HG_REG_SCHED_STATUS     0x0A04u
+#define HG_REG_COMMIT_CYCLE     0x0A08u
+#define HG_REG_SCHED_RESULT     0x0A0Cu
+#define HG_REG_VALIDATE_RESULT  0x0A10u
+#define HG_REG_ACTIVATED_CYCLE  0x0A14u
+#define HG_REG_ENTRY_SELECT     0x0A20u
+#define HG_REG_ENTRY_OFFSET     0x0A24u
+#define HG_REG_ENTRY_STREAM     0x0A28u
+#define HG_REG_ENTRY_COMMAND    0x0A2Cu
+#define HG_REG_ENTRY_STATUS     0x0A30u
+#define HG_REG_ENTRY_RES_OFFSET 0x0A34u
+#define HG_REG_ENTRY_RES_STREAM 0x0A38u
+
+/* per bank b = 0, 1 and MAC port p = 0..7 */
+#define HG_REG_TABLE_LENGTH(b, p) (0x0A80u + 0x20u * (b) + 0x4u * (p))
+#define HG_REG_LARGEST_GAP(b, p)  (0x0AC0u + 0x20u * (b) + 0x4u * (p))
+#define HG_LARGEST_GAP_NONE       0x3FFFFFFFu
+
+/* SCHED_COMMAND */
+#define HG_SCHED_OP_VALIDATE 1u
+#define HG_SCHED_OP_COMMIT   2u
+#define HG_SCHED_OP_ABORT    3u
+#define HG_SCHED_BANK(b)     (((uint32_t)(b) & 0x1u) << 8)
+
+/* SCHED_STATUS */
+#define HG_SCHED_STATUS_VALIDATING  (1u << 0)
+#define HG_SCHED_STATUS_ARMED       (1u << 1)
+#define HG_SCHED_STATUS_PENDING     (1u << 2)
+#define HG_SCHED_STATUS_RETIRING    (1u << 3)
+#define HG_SCHED_STATUS_RUNNING     (1u << 4)
+#define HG_SCHED_STATUS_ACTIVE_BANK (1u << 5)
+#define HG_SCHED_STATUS_VALIDATED(b) (1u << (6u + (b)))
+#define HG_SCHED_STATUS_WRITABLE(b)  (1u << (8u + (b)))
+#define HG_SCHED_STATUS_ENTRY_BUSY  (1u << 10)
+
+/* SCHED_RESULT codes */
+#define HG_SCHED_NONE          0u
+#define HG_SCHED_STARTED       1u
+#define HG_SCHED_ARMED         2u
+#define HG_SCHED_PENDING       3u
+#define HG_SCHED_ACTIVATED     4u
+#define HG_SCHED_ABORTED       5u
+#define HG_SCHED_NOT_STARTED   8u
+#define HG_SCHED_BUSY          9u
+#define HG_SCHED_NOT_VALIDATED 10u
+#define HG_SCHED_SHORT_CYCLE   11u
+#define HG_SCHED_STEPPED       12u
+#define HG_SCHED_UNSYNC        13u
+#define HG_SCHED_LATE          14u
+#define HG_SCHED_SYNC_LOST     15u
+
+/* VALIDATE_RESULT */
+#define HG_VALIDATE_CODE(v)  ((v) & 0xFu)
+#define HG_VALIDATE_BANK(v)  (((v) >> 8) & 0x1u)
+#define HG_VALIDATE_PORT(v)  (((v) >> 12) & 0xFu)
+#define HG_VALIDATE_INDEX(v) (((v) >> 16) & 0xFFFu)
+#define HG_VALIDATE_DONE     (1u << 31)
+
+#define HG_CHECK_OK             0u
+#define HG_CHECK_OFFSET         1u
+#define HG_CHECK_ORDER          2u
+#define HG_CHECK_SPACING        3u
+#define HG_CHECK_BOUNDARY       4u
+#define HG_CHECK_STREAM_INVALID 5u
+#define HG_CHECK_NOT_TT         6u
+#define HG_CHECK_NOT_ROUTED     7u
+#define HG_CHECK_WINDOW         8u
+#define HG_CHECK_DUPLICATE      9u
+#define HG_CHECK_INTERVAL       10u
+#define HG_CHECK_WRAP           11u
+#define HG_CHECK_HOST_ROUTED    12u
+#define HG_CHECK_MISSING        13u
+#define HG_CHECK_TRANSITION     14u
+#define HG_CHECK_INTERRUPTED    15u
+
+/* ENTRY_SELECT, ENTRY_COMMAND and ENTRY_RES_STREAM */
+#define HG_ENTRY_SELECT(b, p, i) ((((uint32_t)(b) & 0x1u) << 24) | (((uint32_t)(p) & 0x7u) << 16) \
+                                  | ((uint32_t)(i) & 0x3FFu))
+#define HG_ENTRY_OP_READ       1u
+#define HG_ENTRY_OP_WRITE      2u
+#define HG_ENTRY_STATUS_BUSY   (1u << 0)
+#define HG_ENTRY_STREAM(v)     ((v) & 0xFFFu)
+#define HG_ENTRY_NEXT_CYCLE    (1u << 16)
 
 #endif

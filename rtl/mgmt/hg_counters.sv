@@ -20,6 +20,9 @@ module hg_counters
     input  logic             [    HG_PORTS-1:0] eg_event_valid_i,
     output logic             [    HG_PORTS-1:0] eg_event_ready_o,
     input  hg_eg_event_t     [    HG_PORTS-1:0] eg_event_i,
+    input  logic             [HG_MAC_PORTS-1:0] dispatch_event_valid_i,
+    output logic             [HG_MAC_PORTS-1:0] dispatch_event_ready_o,
+    input  hg_eg_event_t     [HG_MAC_PORTS-1:0] dispatch_event_i,
     input  logic             [HG_MAC_PORTS-1:0] mac_rx_dropped_i,
     input  logic             [    HG_PORTS-1:0] queue_discard_valid_i,
     input  hg_len_t          [    HG_PORTS-1:0] queue_discard_frames_i,
@@ -38,11 +41,12 @@ module hg_counters
   `include "hg_assert.svh"
 
   localparam int unsigned IN_ROWS = HG_PORTS * 16;
-  localparam int unsigned EG_ROWS = HG_PORTS * 8;
+  localparam int unsigned EG_ROWS = HG_PORTS * 16;
   localparam int unsigned IN_ROW_W = $clog2(IN_ROWS);
   localparam int unsigned EG_ROW_W = $clog2(EG_ROWS);
   localparam int unsigned IN_SOURCES = 1 + HG_MAC_PORTS;
-  localparam int unsigned EG_SOURCES = 2 * HG_PORTS;
+  localparam int unsigned EG_SOURCES = 2 * HG_PORTS + HG_MAC_PORTS;
+  localparam int unsigned DISPATCH_BASE = 2 * HG_PORTS;
   localparam int unsigned RX_PENDING_W = 8;
   localparam int unsigned DISCARD_PENDING_W = 20;
   localparam int unsigned IN_FIFO_DEPTH = 4;
@@ -212,11 +216,36 @@ module hg_counters
     );
   end
 
+  // dispatcher events, one fifo per MAC port
+  hg_eg_event_t [HG_MAC_PORTS-1:0] dispatch_head;
+  logic         [HG_MAC_PORTS-1:0] dispatch_head_valid;
+  logic         [HG_MAC_PORTS-1:0] dispatch_head_pop;
+
+  for (genvar port = 0; port < HG_MAC_PORTS; port++) begin : g_dispatch_fifo
+    hg_event_fifo #(
+        .WIDTH($bits(hg_eg_event_t)),
+        .DEPTH(EG_FIFO_DEPTH)
+    ) u_dispatch_fifo (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .push_valid_i(dispatch_event_valid_i[port]),
+        .push_ready_o(dispatch_event_ready_o[port]),
+        .push_data_i (dispatch_event_i[port]),
+        .pop_valid_o (dispatch_head_valid[port]),
+        .pop_ready_i (dispatch_head_pop[port]),
+        .pop_data_o  (dispatch_head[port])
+    );
+  end
+
   always_comb begin
     for (int port = 0; port < HG_PORTS; port++) begin
       eg_request[port]          = eg_head_valid[port];
       eg_request[HG_PORTS+port] = (discard_pending_q[port] != '0);
       eg_head_pop[port]         = eg_grant[port];
+    end
+    for (int port = 0; port < HG_MAC_PORTS; port++) begin
+      eg_request[DISPATCH_BASE+port] = dispatch_head_valid[port];
+      dispatch_head_pop[port]        = eg_grant[DISPATCH_BASE+port];
     end
   end
 
@@ -270,6 +299,13 @@ module hg_counters
         if (eg_grant[HG_PORTS+port]) begin
           eg_op_row    = EG_ROW_W'({HG_PORT_W'(port), HG_EG_QUEUE_DISCARD});
           eg_op_add[0] = 32'(discard_pending_q[port]);
+        end
+      end
+      for (int port = 0; port < HG_MAC_PORTS; port++) begin
+        if (eg_grant[DISPATCH_BASE+port]) begin
+          eg_op_row    = EG_ROW_W'({HG_PORT_W'(port), dispatch_head[port].kind});
+          eg_op_add[0] = 32'd1;
+          eg_op_add[1] = 32'(dispatch_head[port].length);
         end
       end
     end
@@ -433,6 +469,11 @@ module hg_counters
   for (genvar port = 0; port < HG_PORTS; port++) begin : g_eg_check
     `HG_INVARIANT(a_eg_event_port, clk_i, rst_ni,
                   !eg_head_valid[port] || eg_head[port].port == HG_PORT_W'(port))
+  end
+
+  for (genvar port = 0; port < HG_MAC_PORTS; port++) begin : g_dispatch_check
+    `HG_INVARIANT(a_dispatch_event_port, clk_i, rst_ni,
+                  !dispatch_head_valid[port] || dispatch_head[port].port == HG_PORT_W'(port))
   end
 
 endmodule

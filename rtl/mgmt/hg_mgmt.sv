@@ -49,6 +49,30 @@ module hg_mgmt
     output logic        time_set_valid_o,
     output hg_ns_t      time_set_ns_o,
 
+    output logic       control_valid_o,
+    output logic       control_active_bank_o,
+    output logic       control_started_o,
+    input  logic       active_bank_i,
+    input  logic       schedule_started_i,
+    input  logic [1:0] bank_writable_i,
+    output logic [1:0] bank_written_o,
+
+    output logic        sched_req_valid_o,
+    input  logic        sched_req_ready_i,
+    output hg_reg_req_t sched_req_o,
+    input  logic        sched_rsp_valid_i,
+    input  hg_reg_rsp_t sched_rsp_i,
+    output logic        sync_req_valid_o,
+    input  logic        sync_req_ready_i,
+    output hg_reg_req_t sync_req_o,
+    input  logic        sync_rsp_valid_i,
+    input  hg_reg_rsp_t sync_rsp_i,
+    input  logic        sched_write_refused_i,
+    input  logic        validate_done_i,
+    input  logic        commit_activated_i,
+    input  logic        commit_refused_i,
+    input  logic        sync_state_i,
+
     input  logic                                in_event_valid_i,
     output logic                                in_event_ready_o,
     input  hg_in_event_t                        in_event_i,
@@ -58,6 +82,9 @@ module hg_mgmt
     input  logic             [    HG_PORTS-1:0] eg_event_valid_i,
     output logic             [    HG_PORTS-1:0] eg_event_ready_o,
     input  hg_eg_event_t     [    HG_PORTS-1:0] eg_event_i,
+    input  logic             [HG_MAC_PORTS-1:0] dispatch_event_valid_i,
+    output logic             [HG_MAC_PORTS-1:0] dispatch_event_ready_o,
+    input  hg_eg_event_t     [HG_MAC_PORTS-1:0] dispatch_event_i,
     input  logic             [HG_MAC_PORTS-1:0] mac_rx_dropped_i,
     input  logic             [    HG_PORTS-1:0] queue_discard_valid_i,
     input  hg_len_t          [    HG_PORTS-1:0] queue_discard_frames_i,
@@ -140,33 +167,34 @@ module hg_mgmt
   );
 
   // table commands
-  logic             table_start;
-  hg_table_req_t    table_command;
-  logic             table_busy;
-  logic             table_done;
-  logic             table_refused;
-  hg_table_status_e table_status;
-  hg_stream_t       table_stream;
-  hg_stream_rec_t   table_result;
+  logic                   table_start;
+  hg_table_req_t          table_command;
+  logic                   table_busy;
+  logic                   table_done;
+  logic                   table_refused;
+  hg_table_status_e       table_status;
+  hg_stream_t             table_stream;
+  hg_stream_rec_t         table_result;
+  logic             [1:0] table_written;
 
   hg_table_cmd u_table_cmd (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .start_i           (table_start),
-      .command_i         (table_command),
-      .active_bank_i     (cfg_o.active_bank),
-      .schedule_started_i(cfg_o.schedule_started),
-      .busy_o            (table_busy),
-      .done_o            (table_done),
-      .refused_o         (table_refused),
-      .status_o          (table_status),
-      .stream_o          (table_stream),
-      .result_o          (table_result),
-      .table_req_valid_o (table_req_valid_o),
-      .table_req_ready_i (table_req_ready_i),
-      .table_req_o       (table_req_o),
-      .table_rsp_valid_i (table_rsp_valid_i),
-      .table_rsp_i       (table_rsp_i)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .start_i          (table_start),
+      .command_i        (table_command),
+      .bank_writable_i  (bank_writable_i),
+      .bank_written_o   (table_written),
+      .busy_o           (table_busy),
+      .done_o           (table_done),
+      .refused_o        (table_refused),
+      .status_o         (table_status),
+      .stream_o         (table_stream),
+      .result_o         (table_result),
+      .table_req_valid_o(table_req_valid_o),
+      .table_req_ready_i(table_req_ready_i),
+      .table_req_o      (table_req_o),
+      .table_rsp_valid_i(table_rsp_valid_i),
+      .table_rsp_i      (table_rsp_i)
   );
 
   // statistics
@@ -194,6 +222,9 @@ module hg_mgmt
       .eg_event_valid_i      (eg_event_valid_i),
       .eg_event_ready_o      (eg_event_ready_o),
       .eg_event_i            (eg_event_i),
+      .dispatch_event_valid_i(dispatch_event_valid_i),
+      .dispatch_event_ready_o(dispatch_event_ready_o),
+      .dispatch_event_i      (dispatch_event_i),
       .mac_rx_dropped_i      (mac_rx_dropped_i),
       .queue_discard_valid_i (queue_discard_valid_i),
       .queue_discard_frames_i(queue_discard_frames_i),
@@ -253,6 +284,7 @@ module hg_mgmt
 
   // registers
   logic [ECC_RAMS-1:0] inject_arm;
+  logic [         1:0] rate_written;
 
   hg_regfile #(
       .STREAMS(STREAMS)
@@ -276,6 +308,13 @@ module hg_mgmt
       .timebus_i                (timebus_i),
       .time_set_valid_o         (time_set_valid_o),
       .time_set_ns_o            (time_set_ns_o),
+      .control_valid_o          (control_valid_o),
+      .control_active_bank_o    (control_active_bank_o),
+      .control_started_o        (control_started_o),
+      .active_bank_i            (active_bank_i),
+      .schedule_started_i       (schedule_started_i),
+      .bank_writable_i          (bank_writable_i),
+      .bank_written_o           (rate_written),
       .table_start_o            (table_start),
       .table_command_o          (table_command),
       .table_busy_i             (table_busy),
@@ -304,8 +343,26 @@ module hg_mgmt
       .inject_done_i            ({qm_inject_done_i, bm_inject_done_i}),
       .queue_discard_i          (queue_discard_valid_i != '0),
       .free_cells_i             (free_cells_i),
-      .lost_cells_i             (lost_cells_i)
+      .lost_cells_i             (lost_cells_i),
+      .sched_req_valid_o        (sched_req_valid_o),
+      .sched_req_ready_i        (sched_req_ready_i),
+      .sched_req_o              (sched_req_o),
+      .sched_rsp_valid_i        (sched_rsp_valid_i),
+      .sched_rsp_i              (sched_rsp_i),
+      .sync_req_valid_o         (sync_req_valid_o),
+      .sync_req_ready_i         (sync_req_ready_i),
+      .sync_req_o               (sync_req_o),
+      .sync_rsp_valid_i         (sync_rsp_valid_i),
+      .sync_rsp_i               (sync_rsp_i),
+      .sched_write_refused_i    (sched_write_refused_i),
+      .validate_done_i          (validate_done_i),
+      .commit_activated_i       (commit_activated_i),
+      .commit_refused_i         (commit_refused_i),
+      .sync_state_i             (sync_state_i)
   );
+
+  // a table command can complete in the cycle of a rate register write
+  assign bank_written_o  = rate_written | table_written;
 
   assign bm_inject_arm_o = inject_arm[2:0];
   assign qm_inject_arm_o = inject_arm[3];

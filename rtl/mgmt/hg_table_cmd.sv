@@ -7,10 +7,10 @@ module hg_table_cmd
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    input logic          start_i,
-    input hg_table_req_t command_i,
-    input logic          active_bank_i,
-    input logic          schedule_started_i,
+    input  logic                start_i,
+    input  hg_table_req_t       command_i,
+    input  logic          [1:0] bank_writable_i,
+    output logic          [1:0] bank_written_o,
 
     output logic             busy_o,
     output logic             done_o,
@@ -47,9 +47,20 @@ module hg_table_cmd
   assign responded = table_rsp_valid_i && (state_q == CMD_RESPONSE
                      || (state_q == CMD_REQUEST && table_req_ready_i));
 
-  // the active bank of a started schedule only takes reads
-  assign locked = (command_i.op == HG_TBL_STREAM_WRITE) && schedule_started_i
-                  && (command_i.bank == active_bank_i);
+  // a bank that is not writable only takes reads
+  assign locked = (command_i.op == HG_TBL_STREAM_WRITE) && !bank_writable_i[command_i.bank];
+
+  // a stream write is reported when it starts and again when it completes,
+  // because a validation or a commit can begin while it runs
+  always_comb begin
+    bank_written_o = '0;
+    if (start_i && !locked && command_i.op == HG_TBL_STREAM_WRITE) begin
+      bank_written_o[command_i.bank] = 1'b1;
+    end
+    if (responded && request_q.op == HG_TBL_STREAM_WRITE) begin
+      bank_written_o[request_q.bank] = 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -106,6 +117,8 @@ module hg_table_cmd
   assign table_req_valid_o = (state_q == CMD_REQUEST);
   assign table_req_o       = request_q;
 
+  `HG_INVARIANT(a_table_written_allowed, clk_i, rst_ni,
+                !start_i || (bank_written_o & ~bank_writable_i) == '0)
   `HG_INVARIANT(a_table_start_idle, clk_i, rst_ni, !start_i || state_q == CMD_IDLE)
   `HG_INVARIANT(a_table_rsp_expected, clk_i, rst_ni, !table_rsp_valid_i || responded)
   `HG_ASSERT(a_table_req_held, clk_i, rst_ni,

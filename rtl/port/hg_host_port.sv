@@ -49,6 +49,7 @@ module hg_host_port
   logic                             in_frame_q;
   logic                             pad_q;
   logic                             drop_q;
+  logic                             keep_error_q;
   logic          [WORD_COUNT_W-1:0] words_q;
   hg_rx_status_e                    pad_status_q;
   logic                             word_valid_q;
@@ -56,6 +57,9 @@ module hg_host_port
 
   logic                             load;
   logic                             beat;
+  logic                             last_keep_good;
+  logic                             keep_error;
+  logic                             frame_keep_error;
   logic          [             3:0] beat_bytes;
   logic          [WORD_COUNT_W-1:0] index;
   logic          [            14:0] total_bytes;
@@ -66,11 +70,16 @@ module hg_host_port
   logic                             start_pad;
   logic                             start_drop;
 
-  assign load       = !word_valid_q || in_ready_i;
-  assign s_tready_o = init_done_i && load && !pad_q;
-  assign beat       = s_tvalid_i && s_tready_o;
+  assign load             = !word_valid_q || in_ready_i;
+  assign s_tready_o       = init_done_i && load && !pad_q;
+  assign beat             = s_tvalid_i && s_tready_o;
 
-  // TKEEP is contiguous from byte 0, so the byte count is the highest set bit
+  // a good last beat keeps bytes 0 to n-1, every other beat keeps all eight
+  assign last_keep_good   = s_tkeep_i[0] && ((s_tkeep_i + 8'd1) & s_tkeep_i) == 8'h00;
+  assign keep_error       = s_tlast_i ? !last_keep_good : (s_tkeep_i != 8'hFF);
+  assign frame_keep_error = keep_error || (in_frame_q && keep_error_q);
+
+  // a beat with a keep error is taken whole
   always_comb begin
     beat_bytes = 4'd0;
     for (int lane = 0; lane < 8; lane++) begin
@@ -78,7 +87,7 @@ module hg_host_port
         beat_bytes = 4'(unsigned'(lane + 1));
       end
     end
-    if (!s_tlast_i) begin
+    if (!s_tlast_i || keep_error) begin
       beat_bytes = 4'd8;
     end
   end
@@ -91,7 +100,7 @@ module hg_host_port
 
   assign index       = in_frame_q ? words_q : '0;
   assign total_bytes = 15'({index, 3'b000}) + 15'(beat_bytes);
-  assign end_status  = s_tuser_i[0] ? HG_RX_CODE : HG_RX_OK;
+  assign end_status  = (s_tuser_i[0] || frame_keep_error) ? HG_RX_CODE : HG_RX_OK;
 
   always_comb begin
     emit           = 1'b0;
@@ -115,7 +124,7 @@ module hg_host_port
         // cut at 9,212 bytes, the rest of the frame is discarded
         emit_word.eof        = 1'b1;
         emit_word.last_bytes = 3'(MAX_LAST_BYTES - 1);
-        emit_word.status     = HG_RX_OVERSIZE;
+        emit_word.status     = frame_keep_error ? HG_RX_CODE : HG_RX_OVERSIZE;
         emit_word.data       = {32'h0, beat_data[31:0]};
         start_drop           = !s_tlast_i;
       end else if (s_tlast_i) begin
@@ -136,6 +145,7 @@ module hg_host_port
       in_frame_q   <= 1'b0;
       pad_q        <= 1'b0;
       drop_q       <= 1'b0;
+      keep_error_q <= 1'b0;
       words_q      <= '0;
       pad_status_q <= HG_RX_OK;
       word_valid_q <= 1'b0;
@@ -157,9 +167,10 @@ module hg_host_port
         if (drop_q) begin
           drop_q <= !s_tlast_i;
         end else begin
-          words_q    <= index + 1'b1;
-          in_frame_q <= !emit_word.eof;
-          drop_q     <= start_drop;
+          words_q      <= index + 1'b1;
+          in_frame_q   <= !emit_word.eof;
+          drop_q       <= start_drop;
+          keep_error_q <= frame_keep_error;
           if (start_pad) begin
             pad_q        <= 1'b1;
             pad_status_q <= end_status;
@@ -225,10 +236,10 @@ module hg_host_port
   assign m_tuser_o  = out_user_q;
 
   // checks
-  `HG_ASSERT(a_keep_full_mid_frame, clk_i, rst_ni, s_tvalid_i && !s_tlast_i |-> s_tkeep_i == 8'hFF)
-  `HG_ASSERT(a_keep_nonempty_last, clk_i, rst_ni, s_tvalid_i && s_tlast_i |-> s_tkeep_i[0])
-  `HG_ASSERT(a_keep_contiguous, clk_i, rst_ni,
-             s_tvalid_i |-> ((s_tkeep_i + 8'd1) & s_tkeep_i) == 8'h00)
+  `HG_ASSERT(a_keep_error_code, clk_i, rst_ni,
+             emit && emit_word.eof && !pad_q && frame_keep_error |-> emit_word.status == HG_RX_CODE)
+  `HG_ASSERT(a_pad_status_held, clk_i, rst_ni, pad_q && !(emit && emit_word.eof) |=> $stable
+                                               (pad_status_q))
   `HG_ASSERT(a_s_stable, clk_i, rst_ni, s_tvalid_i && !s_tready_o && init_done_i |=> s_tvalid_i)
   `HG_ASSERT(a_in_stable, clk_i, rst_ni, in_valid_o && !in_ready_i |=> in_valid_o && $stable
                                          (in_word_o))
