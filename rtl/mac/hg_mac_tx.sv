@@ -17,7 +17,8 @@ module hg_mac_tx
     output logic [63:0] xgmii_txd_o,
     output logic [ 7:0] xgmii_txc_o,
     output logic        late_o,
-    output logic        sent_o
+    output logic        sent_o,
+    output logic        underrun_o
 );
 
   `include "hg_assert.svh"
@@ -126,7 +127,7 @@ module hg_mac_tx
       if (5'(i) < end_bytes) begin
         end_data[8*i+:8] = word_q.data[8*(i%8)+:8];
         end_ctrl[i] = 1'b0;
-      end else if (5'(i) == end_term) begin
+      end else if (5'(i) == end_term && !word_q.error) begin
         end_data[8*i+:8] = XGMII_TERMINATE;
       end else if (word_q.error && 5'(i) == end_bytes) begin
         end_data[8*i+:8] = XGMII_ERROR;
@@ -143,6 +144,7 @@ module hg_mac_tx
   logic        chunk_ends;
   logic [ 2:0] chunk_term;
   logic        chunk_sent;
+  logic        chunk_short;
   logic        pop;
 
   always_comb begin
@@ -159,6 +161,7 @@ module hg_mac_tx
     chunk_ends  = 1'b0;
     chunk_term  = '0;
     chunk_sent  = 1'b0;
+    chunk_short = 1'b0;
     pop         = 1'b0;
     crc_valid   = 1'b0;
 
@@ -181,13 +184,12 @@ module hg_mac_tx
 
       TX_DATA: begin
         if (!word_held_q) begin
-          // An underrun is still reported as sent to keep the egress port's
-          // count of outstanding frames in step. A reset cut is not.
-          chunk_data = {{6{XGMII_IDLE}}, XGMII_TERMINATE, XGMII_ERROR};
-          chunk_ends = 1'b1;
-          chunk_term = 3'd1;
-          chunk_sent = fifo_active_i;
-          state_d    = fifo_active_i ? TX_DISCARD : TX_IDLE;
+          // the FIFO ran dry, or was reset, inside the frame
+          chunk_data  = {{7{XGMII_IDLE}}, XGMII_ERROR};
+          chunk_ends  = 1'b1;
+          chunk_term  = 3'd1;
+          chunk_short = fifo_active_i;
+          state_d     = fifo_active_i ? TX_DISCARD : TX_IDLE;
         end else if (!word_q.eof) begin
           chunk_data  = word_q.data;
           chunk_ctrl  = '0;
@@ -270,6 +272,9 @@ module hg_mac_tx
   assign sent_high_d = chunk_sent && out_offset && chunk_term[2];
   assign sent_o = out_offset ? sent_high_q || (chunk_sent && !chunk_term[2]) : chunk_sent;
 
+  // the error and terminate of an underrun always sit in the low half of the chunk
+  assign underrun_o = chunk_short;
+
   // The pin register has no reset, so a word launched before a reset stays
   // on the pins for its whole cycle and a frame reported by sent_o is never
   // cut. From the first edge in reset the pins carry /E/ on every lane.
@@ -317,8 +322,7 @@ module hg_mac_tx
   assign xgmii_txc_o = txc_q;
 
   // checks
-  `HG_ASSERT(a_no_underrun, clk_i, rst_ni,
-             (state_q == TX_DATA) && word_held_q && !word_q.eof && fifo_active_i |-> word_valid_i)
+  `HG_COVER(c_underrun, clk_i, rst_ni, underrun_o)
   `HG_ASSERT(a_frame_starts_with_sof, clk_i, rst_ni,
              (state_q == TX_IDLE) && word_valid_i |-> word_i.sof)
   `HG_ASSERT(a_no_sof_inside_frame, clk_i, rst_ni, (state_q == TX_DATA) && pop |-> !word_i.sof)
@@ -326,5 +330,6 @@ module hg_mac_tx
   `HG_ASSERT(a_deficit_bounded, clk_i, rst_ni, ready_half_q <= 4'sd5)
   `HG_ASSERT(a_sent_high_shifted, clk_i, rst_ni, sent_high_q |-> out_offset)
   `HG_ASSERT(a_sent_running, clk_i, rst_ni, sent_o |-> running_q)
+  `HG_ASSERT(a_one_end, clk_i, rst_ni, !(sent_o && underrun_o))
 
 endmodule

@@ -13,6 +13,7 @@ module hg_egress_outstanding
 
     input  logic tx_active_i,
     input  logic tx_sent_i,
+    input  logic tx_underrun_i,
     output logic live_o,
 
     input  logic                      push_i,
@@ -64,11 +65,34 @@ module hg_egress_outstanding
       .count_o(count_o)
   );
 
-  // reports arrive in the order the frames were pushed
-  logic [COUNT_W-1:0] reports_q;
+  // Reports arrive in frame order. A frame that runs dry on the wire reports
+  // an underrun in place of sent, while its end is still on its way to the
+  // transmitter, so one report can come before the end it belongs to.
+  logic               report;
+  logic               report_underrun;
+  logic               report_empty;
+  logic               report_full;
+  logic [COUNT_W-1:0] reports;
   logic               reported;
+  logic               pop_waiting;
 
-  assign reported = reports_q != '0;
+  assign report   = tx_sent_i || tx_underrun_i;
+  assign reported = !report_empty;
+
+  hg_egress_fifo #(
+      .T    (logic),
+      .DEPTH(FRAMES)
+  ) u_reports (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (report),
+      .data_i (tx_underrun_i),
+      .pop_i  (pop_waiting && reported),
+      .data_o (report_underrun),
+      .empty_o(report_empty),
+      .full_o (report_full),
+      .count_o(reports)
+  );
 
   // After the transmit FIFO goes inactive, the frames not yet reported were
   // cut or never started. The flush waits SETTLE_CYCLES first because a
@@ -99,28 +123,35 @@ module hg_egress_outstanding
   assign live_o = tx_active_i && !recover_q;
 
   // events
-  logic pop_waiting;
-
   assign event_valid_o = !empty && (!head.wait_sent || reported || flush);
-  assign event_kind_o = head.wait_sent && !reported ? HG_EG_RESET_DROP : head.kind;
+
+  always_comb begin
+    event_kind_o = head.kind;
+    if (head.wait_sent && !reported) begin
+      event_kind_o = HG_EG_RESET_DROP;
+    end else if (head.wait_sent && report_underrun) begin
+      event_kind_o = HG_EG_UNDERRUN;
+    end
+  end
+
   assign event_length_o = head.length;
   assign pop = event_valid_o && event_ready_i;
   assign pop_waiting = pop && head.wait_sent;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      reports_q <= '0;
       waiting_q <= '0;
     end else begin
-      reports_q <= reports_q + COUNT_W'(tx_sent_i) - COUNT_W'(pop_waiting && reported);
       waiting_q <= waiting_q + COUNT_W'(push_i && push_wait_i) - COUNT_W'(pop_waiting);
     end
   end
 
   `HG_INVARIANT(a_no_overflow, clk_i, rst_ni, !(push_i && full))
   `HG_INVARIANT(a_waiting_bound, clk_i, rst_ni, waiting_q <= count_o)
-  `HG_INVARIANT(a_report_expected, clk_i, rst_ni, reports_q <= waiting_q)
-  `HG_INVARIANT(a_no_report_unpushed, clk_i, rst_ni, !tx_sent_i || reports_q < waiting_q)
+  `HG_INVARIANT(a_report_expected, clk_i, rst_ni, 32'(reports) <= 32'(waiting_q) + 1)
+  `HG_INVARIANT(a_no_report_unpushed, clk_i, rst_ni, !report || reports <= waiting_q)
+  `HG_INVARIANT(a_one_report, clk_i, rst_ni, !(tx_sent_i && tx_underrun_i))
+  `HG_INVARIANT(a_report_room, clk_i, rst_ni, !report || !report_full)
   `HG_INVARIANT(a_no_wait_while_down, clk_i, rst_ni, !(push_i && push_wait_i) || !recover_q)
 
 endmodule
