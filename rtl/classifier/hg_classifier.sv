@@ -25,7 +25,13 @@ module hg_classifier
     output logic          table_req_ready_o,
     input  hg_table_req_t table_req_i,
     output logic          table_rsp_valid_o,
-    output hg_table_rsp_t table_rsp_o
+    output hg_table_rsp_t table_rsp_o,
+
+    input  logic           [1:0] stream_rd_valid_i,
+    output logic           [1:0] stream_rd_grant_o,
+    input  hg_stream_rd_t  [1:0] stream_rd_i,
+    output logic           [1:0] stream_rd_rsp_valid_o,
+    output hg_stream_rec_t       stream_rd_rsp_o
 );
 
   `include "hg_assert.svh"
@@ -178,22 +184,84 @@ module hg_classifier
   assign stream_wr_addr = init_done_q ? engine_stream_wr_addr : init_index_q[STREAM_ADDR_W-1:0];
   assign stream_wr_data = init_done_q ? engine_stream_wr_data : '0;
 
+  // low-priority reads take a bank that lookups and commands leave idle
+  logic                               aux_rd_en;
+  logic                               aux_rd_bank;
+  logic           [STREAM_ADDR_W-1:0] aux_rd_addr;
+  hg_stream_rec_t                     aux_rd_data;
+  logic           [              1:0] aux_eligible;
+  logic           [              1:0] aux_grant;
+  logic                               aux_turn_q;
+  logic           [              1:0] aux_grant_q;
+  logic           [              1:0] aux_rsp_valid_q;
+  hg_stream_rec_t                     aux_rsp_q;
+
+  for (genvar requester = 0; requester < 2; requester++) begin : g_aux_eligible
+    assign aux_eligible[requester] = init_done_q && stream_rd_valid_i[requester]
+        && !(stream_rd_en && stream_rd_bank == stream_rd_i[requester].bank);
+  end
+
+  // round robin between the validator and the scrubber
+  always_comb begin
+    aux_grant = '0;
+    if (aux_eligible[0] && (!aux_eligible[1] || !aux_turn_q)) begin
+      aux_grant[0] = 1'b1;
+    end else if (aux_eligible[1]) begin
+      aux_grant[1] = 1'b1;
+    end
+  end
+
+  assign aux_rd_en = aux_grant != '0;
+  assign aux_rd_bank = aux_grant[1] ? stream_rd_i[1].bank : stream_rd_i[0].bank;
+  assign aux_rd_addr = aux_grant[1] ? stream_rd_i[1].stream[STREAM_ADDR_W-1:0]
+                                    : stream_rd_i[0].stream[STREAM_ADDR_W-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aux_turn_q      <= 1'b0;
+      aux_grant_q     <= '0;
+      aux_rsp_valid_q <= '0;
+      aux_rsp_q       <= '0;
+    end else begin
+      if (aux_rd_en) begin
+        aux_turn_q <= aux_grant[0];
+      end
+      aux_grant_q     <= aux_grant;
+      aux_rsp_valid_q <= aux_grant_q;
+      if (aux_grant_q != '0) begin
+        aux_rsp_q <= aux_rd_data;
+      end
+    end
+  end
+
+  assign stream_rd_grant_o     = aux_grant;
+  assign stream_rd_rsp_valid_o = aux_rsp_valid_q;
+  assign stream_rd_rsp_o       = aux_rsp_q;
+
   hg_stream_table #(
       .STREAMS(STREAMS)
   ) u_stream_table (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .rd_en_i  (stream_rd_en),
-      .rd_bank_i(stream_rd_bank),
-      .rd_addr_i(stream_rd_addr),
-      .rd_data_o(stream_rd_data),
-      .wr_en_i  (stream_wr_en),
-      .wr_addr_i(stream_wr_addr),
-      .wr_data_i(stream_wr_data)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .rd_en_i      (stream_rd_en),
+      .rd_bank_i    (stream_rd_bank),
+      .rd_addr_i    (stream_rd_addr),
+      .rd_data_o    (stream_rd_data),
+      .aux_rd_en_i  (aux_rd_en),
+      .aux_rd_bank_i(aux_rd_bank),
+      .aux_rd_addr_i(aux_rd_addr),
+      .aux_rd_data_o(aux_rd_data),
+      .wr_en_i      (stream_wr_en),
+      .wr_addr_i    (stream_wr_addr),
+      .wr_data_i    (stream_wr_data)
   );
 
   `HG_ASSERT(a_init_done_holds, clk_i, rst_ni, init_done_q |=> init_done_q)
   `HG_ASSERT(a_no_table_before_init, clk_i, rst_ni, init_done_q || !table_req_ready_o)
+  `HG_INVARIANT(a_aux_one_grant, clk_i, rst_ni, aux_grant != 2'b11)
+  `HG_INVARIANT(a_aux_grant_requested, clk_i, rst_ni, (aux_grant & ~stream_rd_valid_i) == '0)
+  `HG_ASSERT(a_aux_rsp_follows_grant, clk_i, rst_ni,
+             aux_grant != '0 |=> ##1 stream_rd_rsp_valid_o == $past(aux_grant, 2))
   `HG_ASSERT(a_engine_quiet_during_init, clk_i, rst_ni,
              init_done_q || (engine_way_wr_en == '0 && engine_stream_wr_en == '0))
 

@@ -64,6 +64,7 @@ module hg_header_parser
   assign key_o.mac = header_i[MAC_BYTES*8-1:0];
   assign key_o.vid = (outer_tag && outer_vid != '0) ? outer_vid : default_vid_i;
   assign pcp_o = outer_tag ? header_byte[OUTER_TAG_AT+2][7:5] : 3'd0;
+  // EtherType only, the ingress port checks the message type behind it
   assign is_sync_o = ethertype_seen && ethertype == ETHERTYPE_SYNC;
   assign short_o = header_bytes_i < 5'(MAC_BYTES);
 
