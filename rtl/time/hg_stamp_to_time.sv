@@ -39,10 +39,11 @@ module hg_stamp_to_time
 
   // The bridge sees a count edge two to three core cycles late (the
   // synchronizer and the binary register). Taking back the mean, 2.5 core
-  // cycles or 4.348 ns, leaves an error within half a core cycle. It is held
-  // with 16 fraction bits, and the bias adds the 0.5 ns that rounds the result
-  // to the nearest ns.
-  localparam product_t CORRECTION_FIX = product_t'(284939);
+  // cycles or 4.348 ns, leaves an error within half a core cycle. The stamp
+  // holds the count of the cycle before the edge that samples the start word,
+  // so one rx cycle (6.4 ns) is added back. The sum is held with 16 fraction
+  // bits, and the bias adds the 0.5 ns that rounds the result to the nearest ns.
+  localparam product_t CORRECTION_FIX = product_t'(284939 - 419430);
   localparam product_t ROUND_FIX = product_t'(1) <<< (FRAC_BITS - 1);
   localparam product_t BIAS = ROUND_FIX - CORRECTION_FIX;
   localparam offset_t BIAS_HIGH = offset_t'(BIAS >>> FRAC_BITS);
