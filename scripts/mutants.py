@@ -38,8 +38,13 @@ SKIP = re.compile(
 
 def candidates(path):
     rows = []
+    macro_depth = 0
     with open(path) as handle:
         for number, text in enumerate(handle, 1):
+            # assertion macros and their continuation lines are not design logic
+            if macro_depth > 0 or "`HG_" in text:
+                macro_depth = max(0, macro_depth + text.count("(") - text.count(")"))
+                continue
             # reset conditions are left out: inverting one is caught by anything
             if SKIP.match(text) or "HG_" in text or "rst_n" in text or not text.strip():
                 continue
