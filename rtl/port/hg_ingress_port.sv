@@ -15,7 +15,7 @@ module hg_ingress_port
     input hg_timebus_t timebus_i,
     input hg_obs_t     rx_obs_i,
     input hg_vid_t     default_vid_i,
-    input logic        epoch_i,
+    input hg_epoch_t   epoch_i,
 
     input  logic        in_valid_i,
     output logic        in_ready_o,
@@ -36,7 +36,11 @@ module hg_ingress_port
 
     output logic        eof_valid_o,
     input  logic        eof_ready_i,
-    output hg_eof_rec_t eof_o
+    output hg_eof_rec_t eof_o,
+
+    output logic           sync_valid_o,
+    input  logic           sync_ready_i,
+    output hg_sync_frame_t sync_frame_o
 );
 
   `include "hg_assert.svh"
@@ -53,6 +57,8 @@ module hg_ingress_port
   localparam int unsigned STAGING_W = $clog2(STAGING_BEATS);
   localparam int unsigned OCCUPANCY_W = STAGING_W + 1;
   localparam hg_len_t MAX_STORED = hg_len_t'(HG_MAX_FRAME - HG_FCS_BYTES);
+  localparam int unsigned SYNC_RECORDS = 2;
+  localparam int unsigned SYNC_COUNT_W = $clog2(SYNC_RECORDS + 1);
 
   typedef struct packed {
     logic                 sof;
@@ -77,6 +83,7 @@ module hg_ingress_port
   logic                                        request_free;
   logic          [    FRAME_COUNT_W-1:0]       frames_q;
   logic                                        frame_room;
+  logic                                        sync_slots_full;
 
   // input state
   logic                                        in_frame_q;
@@ -115,13 +122,14 @@ module hg_ingress_port
   assign frame_room   = 32'(frames_q) < FRAMES;
 
   // A start word is held back while the frame before it is still open (it is
-  // closed as truncated first), while the frame queues are full, and while the
-  // domain observation is invalid, which lasts a few cycles after a time jump.
+  // closed as truncated first), while the frame queues or the two sync slots
+  // are full, and while the domain observation is invalid, which lasts a few
+  // cycles after a time jump.
   always_comb begin
     in_ready_o = init_done_i && in_active_i && !flush_q && staging_room
                  && ((in_frame_q && header_sent_q) || request_free);
     if (in_valid_i && in_word_i.sof) begin
-      if (in_frame_q || !frame_room || (!IS_HOST && !rx_obs_i.valid)) begin
+      if (in_frame_q || !frame_room || sync_slots_full || (!IS_HOST && !rx_obs_i.valid)) begin
         in_ready_o = 1'b0;
       end
     end
@@ -138,7 +146,19 @@ module hg_ingress_port
   assign word_last = in_word_i.eof;
   assign word_bytes = word_last ? 4'(in_word_i.last_bytes) + 4'd1 : 4'd8;
   assign length_next = (start ? '0 : length_q) + hg_len_t'(word_bytes);
-  assign frame_epoch = start ? epoch_i : epoch_q;
+  // Frames take the bank of the cluster cycle in which their first word
+  // arrives here, a few tens of ns after their ingress timestamp.
+  logic cycle_bank_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cycle_bank_q <= 1'b0;
+    end else begin
+      cycle_bank_q <= hg_reconfig_pkg::hg_cycle_bank(epoch_i, timebus_i.cycle_num);
+    end
+  end
+
+  assign frame_epoch = start ? cycle_bank_q : epoch_q;
 
   // header bytes 0 to 21 from the first three words
   always_comb begin
@@ -307,16 +327,28 @@ module hg_ingress_port
       .arrival_o(arrival)
   );
 
+  // sync frames: field capture, correction edit and end-record fields
+  logic                            retire;
+  logic                            edit_ready;
+  logic          [  HG_BEAT_W-1:0] edited_data;
+  logic                            sync_fields_ready;
+  logic                            sync_frame;
+  logic                            sync_malformed;
+  logic          [HG_MASTER_W-1:0] sync_master;
+  hg_cycle_num_t                   sync_int_cycle;
+  hg_ns_t                          sync_master_ns;
+  logic          [           63:0] sync_correction;
+
   // staging
-  logic                       write_valid_q;
-  staged_beat_t               write_beat_q;
-  logic         [STAGING_W:0] write_ptr_q;
-  logic         [STAGING_W:0] read_ptr_q;
-  logic         [STAGING_W:0] readable;
-  logic                       read_enable;
-  logic                       head_valid_q;
-  staged_beat_t               head_beat;
-  logic                       head_pop;
+  logic                            write_valid_q;
+  staged_beat_t                    write_beat_q;
+  logic          [    STAGING_W:0] write_ptr_q;
+  logic          [    STAGING_W:0] read_ptr_q;
+  logic          [    STAGING_W:0] readable;
+  logic                            read_enable;
+  logic                            head_valid_q;
+  staged_beat_t                    head_beat;
+  logic                            head_pop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -364,7 +396,8 @@ module hg_ingress_port
   beat_plan_t     plan;
   logic           plan_empty;
   logic           plan_pop;
-  // the port was checked on arrival and the VID goes no further
+  // the port was checked on arrival, and the VID and the EtherType flag go no
+  // further (the sync check needs the message type)
   /* verilator lint_off UNUSEDSIGNAL */
   hg_lookup_rsp_t response;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -398,15 +431,47 @@ module hg_ingress_port
       .empty_o(response_empty)
   );
 
+  hg_sync_ingress #(
+      .FRAMES      (FRAMES),
+      .WORD_COUNT_W(WORD_COUNT_W)
+  ) u_sync_ingress (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .word_valid_i       (start || extend),
+      .start_i            (start),
+      .word_index_i       (start ? '0 : words_q),
+      .word_data_i        (in_word_i.data),
+      .word_length_i      (length_next),
+      .finish_i           (finish),
+      .finish_length_i    (finish_info.length),
+      .arrival_valid_i    (arrival_valid),
+      .arrival_cont_ns_i  (arrival.continuous_ns),
+      .beat_sof_i         (head_beat.sof),
+      .beat_eof_i         (head_beat.eof),
+      .beat_pop_i         (head_pop),
+      .beat_data_i        (head_beat.data),
+      .edit_ready_o       (edit_ready),
+      .beat_data_o        (edited_data),
+      .retire_i           (retire),
+      .fields_ready_o     (sync_fields_ready),
+      .fields_sync_o      (sync_frame),
+      .fields_malformed_o (sync_malformed),
+      .fields_master_o    (sync_master),
+      .fields_int_cycle_o (sync_int_cycle),
+      .fields_master_ns_o (sync_master_ns),
+      .fields_correction_o(sync_correction),
+      .slots_full_o       (sync_slots_full)
+  );
+
   // beat writer: a frame without a valid stream drops its beats here, before
   // any cell is taken
-  assign beat_valid_o  = head_valid_q && !plan_empty && plan.write;
+  assign beat_valid_o  = head_valid_q && !plan_empty && plan.write && edit_ready;
   assign beat_o.sof    = head_beat.sof;
   assign beat_o.eof    = head_beat.eof;
   assign beat_o.tclass = plan.tclass;
-  assign beat_o.data   = head_beat.data;
+  assign beat_o.data   = edited_data;
 
-  assign head_pop = head_valid_q && !plan_empty && (!plan.write || beat_ready_i);
+  assign head_pop = head_valid_q && !plan_empty && edit_ready && (!plan.write || beat_ready_i);
   assign plan_pop = head_pop && head_beat.eof;
 
   // closed frames, arrivals and chains
@@ -416,7 +481,6 @@ module hg_ingress_port
   logic        arrival_empty;
   hg_chain_t   chain;
   logic        chain_empty;
-  logic        retire;
   logic        record_ready;
   hg_eof_rec_t record_q;
   logic        record_valid_q;
@@ -460,11 +524,20 @@ module hg_ingress_port
       .empty_o(chain_empty)
   );
 
-  // end records, in frame order
+  // end records, in frame order; a sync record waits for room in its queue
+  logic                              sync_push;
+  logic                              sync_room;
+  logic                              sync_empty;
+  logic                              sync_pop;
+  logic           [SYNC_COUNT_W-1:0] sync_count_q;
+  hg_sync_frame_t                    sync_record;
+
   assign response_write = response.hit && response.rec.valid;
-  assign record_ready   = !frame_empty && !arrival_empty && !response_empty
+  assign record_ready   = !frame_empty && !arrival_empty && !response_empty && sync_fields_ready
                           && (!response_write || !chain_empty);
-  assign retire = record_ready && (!record_valid_q || eof_ready_i);
+  assign sync_push = sync_frame && frame_info.status == HG_RX_OK && response.hit;
+  assign sync_room = 32'(sync_count_q) < SYNC_RECORDS;
+  assign retire = record_ready && (!record_valid_q || eof_ready_i) && (!sync_push || sync_room);
   assign response_pop = retire;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -489,7 +562,7 @@ module hg_ingress_port
       record_q.stream  <= response.stream;
       record_q.rec     <= response.rec;
       record_q.pcp     <= response.pcp;
-      record_q.is_sync <= response.is_sync;
+      record_q.is_sync <= sync_frame;
       record_q.epoch   <= frame_info.epoch;
       record_q.length  <= frame_info.length;
       record_q.chain   <= response_write ? chain : '0;
@@ -499,6 +572,42 @@ module hg_ingress_port
 
   assign eof_valid_o = record_valid_q;
   assign eof_o       = record_q;
+
+  // sync records to the synchronization unit
+  always_comb begin
+    sync_record.port       = PORT;
+    sync_record.stream     = response.stream;
+    sync_record.master     = sync_master;
+    sync_record.malformed  = sync_malformed;
+    sync_record.int_cycle  = sync_int_cycle;
+    sync_record.master_ns  = sync_master_ns;
+    sync_record.correction = sync_correction;
+    sync_record.ingress_ns = frame_arrival.ns;
+  end
+
+  hg_ingress_fifo #(
+      .WIDTH($bits(hg_sync_frame_t)),
+      .DEPTH(SYNC_RECORDS)
+  ) u_sync_records (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (retire && sync_push),
+      .data_i (sync_record),
+      .pop_i  (sync_pop),
+      .data_o (sync_frame_o),
+      .empty_o(sync_empty)
+  );
+
+  assign sync_valid_o = !sync_empty;
+  assign sync_pop     = sync_valid_o && sync_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sync_count_q <= '0;
+    end else begin
+      sync_count_q <= sync_count_q + SYNC_COUNT_W'(retire && sync_push) - SYNC_COUNT_W'(sync_pop);
+    end
+  end
 
   // checks
   if ((STAGING_BEATS & (STAGING_BEATS - 1)) != 0 || STAGING_BEATS < 2) begin : g_bad_staging
@@ -511,6 +620,8 @@ module hg_ingress_port
              lookup_valid_o && !lookup_ready_i |=> lookup_valid_o && $stable(lookup_req_o))
   `HG_ASSERT(a_beat_stable, clk_i, rst_ni,
              beat_valid_o && !beat_ready_i |=> beat_valid_o && $stable(beat_o))
+  `HG_ASSERT(a_sync_stable, clk_i, rst_ni,
+             sync_valid_o && !sync_ready_i |=> sync_valid_o && $stable(sync_frame_o))
   `HG_ASSERT(a_record_stable, clk_i, rst_ni, eof_valid_o && !eof_ready_i |=> eof_valid_o && $stable
                                              (eof_o))
   `HG_ASSERT(

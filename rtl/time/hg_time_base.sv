@@ -14,6 +14,7 @@ module hg_time_base
     input hg_ns_t              step_ns_i,
     input logic                set_valid_i,
     input hg_ns_t              set_ns_i,
+    input logic                step_hold_i,
 
     input hg_count_t [HG_MAC_PORTS-1:0] rx_count_gray_i,
     input logic      [HG_MAC_PORTS-1:0] rx_active_i,
@@ -53,6 +54,48 @@ module hg_time_base
   word_t  increment_low_q;
   word_t  increment_high_q;
 
+  // requests held back while a commit is between its commit point and its flip
+  logic   held_set_q;
+  logic   held_step_q;
+  hg_ns_t held_set_ns_q;
+  hg_ns_t held_step_ns_q;
+  logic   issue_set;
+  logic   issue_step;
+  hg_ns_t issue_ns;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_set_q  <= 1'b0;
+      held_step_q <= 1'b0;
+    end else if (step_hold_i) begin
+      held_set_q  <= held_set_q || set_valid_i;
+      held_step_q <= held_step_q || step_valid_i;
+    end else begin
+      held_set_q  <= 1'b0;
+      held_step_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (set_valid_i) begin
+      held_set_ns_q <= set_ns_i;
+    end
+    if (step_valid_i) begin
+      held_step_ns_q <= step_ns_i;
+    end
+  end
+
+  // a set wins over a step, which is then dropped
+  always_comb begin
+    issue_set  = !step_hold_i && (set_valid_i || held_set_q);
+    issue_step = !step_hold_i && !issue_set && (step_valid_i || held_step_q);
+    if (issue_set) begin
+      issue_ns = set_valid_i ? set_ns_i : held_set_ns_q;
+    end else begin
+      issue_ns = step_valid_i ? step_ns_i : held_step_ns_q;
+    end
+  end
+
   // set and step requests
   load_e  load1_q;
   load_e  load2_q;
@@ -74,7 +117,7 @@ module hg_time_base
     end else begin
       increment_low_q  <= increment_i[WORD_W-1:0];
       increment_high_q <= increment_i[63:WORD_W];
-      load1_q          <= set_valid_i ? LOAD_SET : step_valid_i ? LOAD_STEP : LOAD_NONE;
+      load1_q          <= issue_set ? LOAD_SET : issue_step ? LOAD_STEP : LOAD_NONE;
       load2_q          <= load1_q;
       load3_q          <= load2_q;
     end
@@ -85,7 +128,7 @@ module hg_time_base
   // addend takes the increment of its own cycle, which differs from the one
   // applied two cycles later only while the rate changes.
   always_ff @(posedge clk_i) begin
-    load1_value_q <= set_valid_i ? set_ns_i : step_ns_i;
+    load1_value_q <= issue_ns;
     if (load1_q == LOAD_STEP) begin
       {load2_carry_q, load2_low_q} <= {1'b0, increment_high_q} + {1'b0, load1_value_q[WORD_W-1:0]};
     end else begin
@@ -353,6 +396,7 @@ module hg_time_base
   hg_ns_t   rounded_q;
   hg_ns_t   continuous_ns_q;
   logic     synced_out_q;
+  logic     stepped_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -360,11 +404,13 @@ module hg_time_base
       rounded_q       <= '0;
       continuous_ns_q <= '0;
       synced_out_q    <= 1'b0;
+      stepped_q       <= 1'b0;
     end else begin
       now_q           <= now2_q;
       rounded_q       <= rounded2_q;
       continuous_ns_q <= continuous2_q;
       synced_out_q    <= synced_i;
+      stepped_q       <= jump2_q;
     end
   end
 
@@ -375,6 +421,7 @@ module hg_time_base
   assign timebus_o.cycle_len_ns  = cycle_length_q;
   assign timebus_o.cycle_valid   = cycle_valid_q;
   assign timebus_o.synced        = synced_out_q;
+  assign timebus_o.stepped       = stepped_q;
 
   // Bridges record now rounded to the nearest ns, which halves the error a
   // truncated observation would add.
@@ -402,6 +449,8 @@ module hg_time_base
 
   `HG_INVARIANT(a_cycle_ns_in_range, clk_i, rst_ni,
                 !cycle_valid_q || cycle_length_q == '0 || cycle_ns_q < cycle_length_q)
+  `HG_INVARIANT(a_nothing_issued_in_hold, clk_i, rst_ni,
+                !step_hold_i || (!issue_set && !issue_step))
   `HG_ASSERT(a_single_wrap, clk_i, rst_ni,
              !restart && !length_zero_q && !inject_q |-> candidate_ns[2][SUM_W-1])
 
