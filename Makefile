@@ -33,11 +33,25 @@ test-unit:
 	$(MAKE) -C dv/unit/buffer
 	$(MAKE) -C dv/unit/classifier
 	$(MAKE) -C dv/unit/policer
+	$(MAKE) -C dv/unit/reconfig
+	$(MAKE) -C dv/unit/dispatch
 
 formal:
 	mkdir -p $(BUILD)/formal
 	$(SBY) -f formal/buffer/hg_buffer.sby -d $(BUILD)/formal/buffer
 	$(SBY) -f formal/classifier/hg_cuckoo.sby -d $(BUILD)/formal/classifier
+	$(SBY) -f formal/reconfig/hg_reconfig.sby -d $(BUILD)/formal/reconfig_prove prove
+	$(SBY) -f formal/reconfig/hg_reconfig.sby -d $(BUILD)/formal/reconfig_cover cover
+	$(SBY) -f formal/dispatch/hg_guard.sby -d $(BUILD)/formal/dispatch_guard_prove prove
+	$(SBY) -f formal/dispatch/hg_guard.sby -d $(BUILD)/formal/dispatch_guard_cover cover
+	$(SBY) -f formal/dispatch/hg_slots.sby -d $(BUILD)/formal/dispatch_slots_bounded bounded
+	$(SBY) -f formal/dispatch/hg_slots.sby -d $(BUILD)/formal/dispatch_slots_cover cover
+	$(SBY) -f formal/dispatch/hg_overlap.sby -d $(BUILD)/formal/dispatch_overlap_bounded bounded
+	$(SBY) -f formal/dispatch/hg_overlap.sby -d $(BUILD)/formal/dispatch_overlap_cover cover
+	$(SBY) -f formal/dispatch/hg_slot_outcome.sby -d $(BUILD)/formal/dispatch_outcome_bounded bounded
+	$(SBY) -f formal/dispatch/hg_slot_outcome.sby -d $(BUILD)/formal/dispatch_outcome_invariants invariants
+	$(SBY) -f formal/dispatch/hg_slot_outcome.sby -d $(BUILD)/formal/dispatch_outcome_cover cover
+	$(SBY) -f formal/dispatch/hg_overlap.sby -d $(BUILD)/formal/dispatch_overlap_invariants invariants
 
 mutants:
 	python3 scripts/mutants.py run --table dv/mutants/mutants.tsv

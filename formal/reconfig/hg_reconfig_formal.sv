@@ -213,8 +213,7 @@ module hg_reconfig_formal
 
   // an armed commit always has a validated shadow bank, even when a stream
   // write completes while the commit is evaluated
-  `HG_INVARIANT(p_armed_validated, clk_i, rst_ni,
-                !armed || u_commit.validated_q[!epoch.active])
+  `HG_INVARIANT(p_armed_validated, clk_i, rst_ni, !armed || u_commit.validated_q[!epoch.active])
 
   // the active bank is never writable while the schedule runs
   `HG_INVARIANT(p_active_locked, clk_i, rst_ni, !epoch.running || !bank_writable[epoch.active])

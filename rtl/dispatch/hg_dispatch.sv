@@ -1,12 +1,9 @@
 module hg_dispatch
   import hg_pkg::*;
 #(
-    // the port number and the TT table are used once TT dispatch is added
-    /* verilator lint_off UNUSEDPARAM */
     parameter hg_port_t    PORT             = '0,
     parameter bit          HAS_TT           = 1'b1,
     parameter int unsigned DISPATCH_ENTRIES = HG_DISPATCH_ENTRIES
-    /* verilator lint_on UNUSEDPARAM */
 ) (
     input logic clk_i,
     // disable iff in the assertions samples the reset as a plain signal
@@ -14,11 +11,23 @@ module hg_dispatch
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    // only synchronized and continuous time are read here
+    input hg_timebus_t                timebus_i,
+    input logic           [1:0][15:0] drr_quantum_i,
+    // the host instance has no schedule
     /* verilator lint_off UNUSEDSIGNAL */
-    input hg_timebus_t             timebus_i,
+    input hg_epoch_t                  epoch_i,
+    input hg_table_info_t [1:0]       table_info_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic        [1:0][15:0] drr_quantum_i,
+
+    input  logic          entry_req_valid_i,
+    output logic          entry_req_ready_o,
+    input  hg_entry_req_t entry_req_i,
+    output logic          entry_rsp_valid_o,
+    output hg_entry_t     entry_rsp_o,
+
+    input  logic       scrub_valid_i,
+    output logic       scrub_ready_o,
+    input  hg_stream_t scrub_stream_i,
 
     input  hg_qhead_t [HG_QUEUES-1:0] qhead_i,
     output logic                      deq_valid_o,
@@ -30,375 +39,230 @@ module hg_dispatch
 
     output logic         slot_req_valid_o,
     output hg_slot_req_t slot_req_o,
-    // TT slots are not read until the dispatch tables exist
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic         slot_rsp_valid_i,
-    input  hg_slot_rsp_t slot_rsp_i
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  hg_slot_rsp_t slot_rsp_i,
+
+    output logic         event_valid_o,
+    input  logic         event_ready_i,
+    output hg_eg_event_t event_o
 );
 
   `include "hg_assert.svh"
 
-  localparam int unsigned DEFICIT_W = 17;
-  localparam logic [DEFICIT_W-1:0] DEFAULT_QUANTUM = 17'd1518;
-  localparam logic [DEFICIT_W-1:0] DEFICIT_LIMIT = 17'd74751;
+  // schedule side
+  logic             running;
+  logic             next_known;
+  logic      [31:0] next_time;
+  logic             tt_hold;
+  logic             tt_fetch_valid;
+  hg_fetch_t        tt_fetch;
+  logic             pending;
+  logic      [31:0] pending_time;
+  logic             resolve;
+  hg_len_t          resolve_length;
+  logic             resolve_ready;
+  logic             empty;
 
-  // The projection reads time up to six cycles old and the integer ns
-  // advance by at most two per cycle, so the lead carries 12 ns extra.
-  localparam logic [31:0] STALE_NS = 32'd12;
-  localparam logic [31:0] FETCH_NS = HG_FETCH_LATENCY_NS;
-  localparam logic [31:0] LEAD_NS = FETCH_NS + STALE_NS;
+  if (HAS_TT) begin : g_tt
+    logic                 walk_read;
+    logic                 walk_bank;
+    hg_entry_idx_t        walk_index;
+    logic                 walk_data_valid;
+    hg_entry_t            walk_data;
+    logic                 entry_valid;
+    logic                 entry_ready;
+    hg_stream_t           entry_stream;
+    hg_cycle_num_t        entry_target;
+    hg_ns_t               entry_launch_ns;
+    hg_ns_t               entry_launch_cont_ns;
+    logic          [31:0] entry_time;
 
-  // wire time of the TX FIFO (64 words) and transmitter, with the preamble,
-  // FCS and largest gap of every frame that fits in it
-  localparam logic [31:0] BACKLOG_NS = 32'd800;
+    hg_dispatch_table #(
+        .DISPATCH_ENTRIES(DISPATCH_ENTRIES)
+    ) u_table (
+        .clk_i             (clk_i),
+        .rst_ni            (rst_ni),
+        .walk_read_i       (walk_read),
+        .walk_bank_i       (walk_bank),
+        .walk_index_i      (walk_index),
+        .walk_data_valid_o (walk_data_valid),
+        .walk_data_o       (walk_data),
+        .access_valid_i    (entry_req_valid_i),
+        .access_ready_o    (entry_req_ready_o),
+        .access_i          (entry_req_i),
+        .access_rsp_valid_o(entry_rsp_valid_o),
+        .access_rsp_o      (entry_rsp_o)
+    );
 
-  // the 4 x (length + 12 + 15) + 4 of hg_wire_ns for length plus the gap
-  localparam logic [15:0] QUARTER_BIAS = 16'((HG_PREAMBLE_BYTES + HG_FCS_BYTES + HG_MAX_GAP_BYTES) * 4 + 4);
+    hg_table_walker u_walker (
+        .clk_i                 (clk_i),
+        .rst_ni                (rst_ni),
+        .timebus_i             (timebus_i),
+        .epoch_i               (epoch_i),
+        .table_info_i          (table_info_i),
+        .read_o                (walk_read),
+        .read_bank_o           (walk_bank),
+        .read_index_o          (walk_index),
+        .read_valid_i          (walk_data_valid),
+        .read_entry_i          (walk_data),
+        .entry_valid_o         (entry_valid),
+        .entry_ready_i         (entry_ready),
+        .entry_stream_o        (entry_stream),
+        .entry_target_o        (entry_target),
+        .entry_launch_ns_o     (entry_launch_ns),
+        .entry_launch_cont_ns_o(entry_launch_cont_ns),
+        .entry_time_o          (entry_time),
+        .running_o             (running),
+        .next_known_o          (next_known),
+        .next_time_o           (next_time)
+    );
 
-  localparam int unsigned HISTORY = HG_EGRESS_FRAMES - 1;
+    hg_slot_service #(
+        .PORT(PORT)
+    ) u_service (
+        .clk_i                 (clk_i),
+        .rst_ni                (rst_ni),
+        .entry_valid_i         (entry_valid),
+        .entry_ready_o         (entry_ready),
+        .entry_stream_i        (entry_stream),
+        .entry_target_i        (entry_target),
+        .entry_launch_ns_i     (entry_launch_ns),
+        .entry_launch_cont_ns_i(entry_launch_cont_ns),
+        .entry_time_i          (entry_time),
+        .scrub_valid_i         (scrub_valid_i),
+        .scrub_ready_o         (scrub_ready_o),
+        .scrub_stream_i        (scrub_stream_i),
+        .slot_req_valid_o      (slot_req_valid_o),
+        .slot_req_o            (slot_req_o),
+        .slot_rsp_valid_i      (slot_rsp_valid_i),
+        .slot_rsp_i            (slot_rsp_i),
+        .fetch_hold_o          (tt_hold),
+        .fetch_valid_o         (tt_fetch_valid),
+        .fetch_ready_i         (fetch_ready_i && tt_hold),
+        .fetch_o               (tt_fetch),
+        .commit_ready_i        (resolve_ready),
+        .pending_o             (pending),
+        .pending_time_o        (pending_time),
+        .resolve_o             (resolve),
+        .resolve_length_o      (resolve_length),
+        .empty_o               (empty),
+        .event_valid_o         (event_valid_o),
+        .event_ready_i         (event_ready_i),
+        .event_o               (event_o)
+    );
+  end else begin : g_no_tt
+    // requests to a host table are answered never and must not be made
+    assign entry_req_ready_o = 1'b0;
+    assign entry_rsp_valid_o = 1'b0;
+    assign entry_rsp_o       = '0;
+    assign scrub_ready_o     = 1'b1;
+    assign slot_req_valid_o  = 1'b0;
+    assign slot_req_o        = '0;
+    assign event_valid_o     = 1'b0;
+    assign event_o           = '0;
+    assign running           = 1'b0;
+    assign next_known        = 1'b0;
+    assign next_time         = '0;
+    assign tt_hold           = 1'b0;
+    assign tt_fetch_valid    = 1'b0;
+    assign tt_fetch          = '0;
+    assign pending           = 1'b0;
+    assign pending_time      = '0;
+    assign resolve           = 1'b0;
+    assign resolve_length    = '0;
+    assign empty             = 1'b0;
 
-  // link RAM read and SECDED decode in the queue manager
-  localparam int unsigned HEAD_FETCH_CYCLES = 2;
-
-  // commit spacing: non-sync frames need start3, sync frames start6 and launch6
-  localparam int unsigned SETTLE = 8;
-  localparam int unsigned SETTLE_PLAIN = 3;
-
-  localparam hg_queue_t STRICT_ORDER[6] = '{
-      hg_queue_t'(HG_TC_RC0),
-      hg_queue_t'(HG_TC_RC1),
-      hg_queue_t'(HG_TC_BE5),
-      hg_queue_t'(HG_TC_BE4),
-      hg_queue_t'(HG_TC_BE3),
-      hg_queue_t'(HG_TC_BE2)
-  };
-
-  // strict priority
-  logic      strict_valid;
-  hg_queue_t strict_queue;
-
-  always_comb begin
-    strict_valid = 1'b0;
-    strict_queue = '0;
-    for (int i = 5; i >= 0; i--) begin
-      if (qhead_i[STRICT_ORDER[i]].valid) begin
-        strict_valid = 1'b1;
-        strict_queue = STRICT_ORDER[i];
-      end
-    end
+    // a host dispatcher has no slots and no table
+    logic unused_host;
+    assign unused_host = ^{entry_req_valid_i, entry_req_i, scrub_valid_i, scrub_stream_i,
+                           slot_rsp_valid_i, slot_rsp_i, event_ready_i, resolve_ready};
   end
 
-  // deficit round robin on BE1 and BE0
-  logic                           turn_q;
-  logic                           turn_d;
-  logic                           fresh_q;
-  logic                           fresh_d;
-  logic      [1:0][DEFICIT_W-1:0] deficit_q;
-  logic      [1:0][DEFICIT_W-1:0] deficit_d;
-  logic      [1:0][DEFICIT_W-1:0] quantum;
-  // only the valid bit and length of the DRR head are read
-  /* verilator lint_off UNUSEDSIGNAL */
-  hg_qhead_t                      turn_head;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                           drr_ready;
-  logic      [1:0][          1:0] refill_q;
-  logic      [1:0]                refilling;
+  // lower classes
+  logic               commit_ready;
+  logic signed [15:0] limit;
+  logic               floor;
+  hg_ns_t             launch_ns;
+  hg_ns_t             launch_cont_ns;
+  logic               lower_valid;
+  hg_fetch_t          lower_fetch;
+  logic               commit;
+  logic               commit_launch;
+  hg_len_t            commit_length;
 
-  for (genvar q = 0; q < 2; q++) begin : g_quantum
-    assign quantum[q] = drr_quantum_i[q] == '0 ? DEFAULT_QUANTUM : DEFICIT_W'(drr_quantum_i[q]);
-  end
+  // An empty table still keeps lower classes from crossing the next cycle
+  // start, because a commit can give that cycle entries. Its usable gap is
+  // taken as the cycle length less a margin for the projection, so no head
+  // frame waits for a gap that never comes.
+  localparam hg_cycle_ns_t EMPTY_MARGIN_NS = hg_cycle_ns_t'(128);
 
-  assign turn_head = qhead_i[hg_queue_t'(turn_q)];
-  assign drr_ready = !strict_valid && turn_head.valid && !fresh_q
-                  && deficit_q[turn_q] >= DEFICIT_W'(turn_head.length);
-
-  // selection and commit
-  logic             settle_ok;
-  logic      [ 3:0] settle_q;
-  logic             pick_valid;
-  hg_queue_t        pick_queue;
-  // pick.valid is already in pick_valid
-  /* verilator lint_off UNUSEDSIGNAL */
-  hg_qhead_t        pick;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic             commit;
-  logic      [31:0] start3_q;
-  logic      [31:0] start6_q;
-  hg_ns_t           launch6_q;
-
-  assign pick_valid           = strict_valid || drr_ready;
-  assign pick_queue           = strict_valid ? strict_queue : hg_queue_t'(turn_q);
-  assign pick                 = qhead_i[pick_queue];
-  assign settle_ok            = pick.is_sync ? settle_q == '0 : settle_q <= 4'(SETTLE_PLAIN);
-
-  // The offer may change while fetch_ready_i is low, as a higher class
-  // arrives. The egress port samples it only in the accepting cycle.
-  assign fetch_valid_o        = pick_valid && settle_ok;
-  assign commit               = fetch_valid_o && fetch_ready_i;
-  assign fetch_o.handle       = pick.handle;
-  assign fetch_o.length       = pick.length;
-  assign fetch_o.tclass       = hg_class_e'({1'b0, pick_queue});
-  assign fetch_o.discard      = 1'b0;
-  assign fetch_o.launch_valid = pick.is_sync;
-  assign fetch_o.launch_ns    = launch6_q;
-
-  assign deq_valid_o          = commit;
-  assign deq_queue_o          = pick_queue;
-
-  assign slot_req_valid_o     = 1'b0;
-  assign slot_req_o           = '0;
-
-  // After a pop the queue manager hides the head for HEAD_FETCH_CYCLES while
-  // it reads and decodes the next link word. The turn and the deficit are
-  // held through that window, because only a head that is still invalid
-  // afterwards means an empty queue.
-  for (genvar q = 0; q < 2; q++) begin : g_refill
-    assign refilling[q] = refill_q[q] != '0;
-  end
-
-  always_comb begin
-    turn_d    = turn_q;
-    fresh_d   = fresh_q;
-    deficit_d = deficit_q;
-
-    if (!strict_valid && !refilling[turn_q]) begin
-      if (!turn_head.valid) begin
-        turn_d  = !turn_q;
-        fresh_d = 1'b1;
-      end else if (fresh_q) begin
-        deficit_d[turn_q] = deficit_q[turn_q] + quantum[turn_q];
-        fresh_d           = 1'b0;
-      end else if (commit) begin
-        deficit_d[turn_q] = deficit_q[turn_q] - DEFICIT_W'(turn_head.length);
-      end else if (!drr_ready) begin
-        turn_d  = !turn_q;
-        fresh_d = 1'b1;
-      end
-    end
-
-    // a queue that empties loses its deficit
-    for (int q = 0; q < 2; q++) begin
-      if (!qhead_i[q].valid && !refilling[q]) deficit_d[q] = '0;
-    end
-  end
-
-  // Wire projection on the low 32 bits of continuous time, which never
-  // steps. next_free_q is the projected end of the last committed frame plus
-  // the largest gap. A frame starts at the later of next_free_q and now plus
-  // the fetch latency, and is capped as described below.
-  //
-  // Every gap is counted at 15 bytes against a 12-byte average, so during a
-  // long burst the projection gains 3 bytes per frame on the wire. The cap
-  // stops that: when a frame is accepted the egress port holds at most
-  // HG_EGRESS_FRAMES - 1 older frames, and everything older sits in the TX
-  // FIFO or the transmitter. Once the last launch-tagged frame has started,
-  // nothing holds the wire, so it is free by then (or now, if later) plus the
-  // lead, the wire time of the last HG_EGRESS_FRAMES - 1 commits and the
-  // backlog.
-  logic    [       31:0]       next_free_q;
-  logic                        idle_q;
-  logic                        idle_d;
-  logic                        launch_wait_q;
-  logic    [       31:0]       launch_at_q;
-
-  logic    [       31:0]       now1_q;
-  hg_ns_t                      sync1_q;
-  logic    [       31:0]       lead1_q;
-  logic                        launch_ahead1_q;
-  logic    [       31:0]       launch_lead_q;
-
-  logic                        ahead2;
-  logic    [       31:0]       start2_q;
-  logic    [       31:0]       cap2_q;
-  logic    [       31:0]       now2_q;
-  hg_ns_t                      sync2_q;
-
-  logic                        capped3;
-  logic    [       31:0]       now3_q;
-  hg_ns_t                      sync3_q;
-
-  logic    [       31:0]       offset4_q;
-  logic    [       31:0]       start4_q;
-  hg_ns_t                      sync4_q;
-
-  logic    [       31:0]       launch5_low_q;
-  logic                        launch5_carry_q;
-  logic    [       31:0]       launch5_high_q;
-  logic    [       31:0]       start5_q;
-
-  logic    [       31:0]       window_q;
-
-  // frame being committed: wire time plus gap, two stages for the multiply
-  logic                        commit1_q;
-  hg_len_t                     commit1_length_q;
-  logic    [       31:0]       commit1_start_q;
-  logic                        commit2_q;
-  logic    [       15:0]       commit2_quarter_q;
-  logic    [       31:0]       commit2_start_q;
-  logic                        commit3_q;
-  logic    [       15:0]       commit3_wire_q;
-  logic    [       31:0]       commit3_start_q;
-  // the low 18 bits are the fraction of the reciprocal multiply
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic    [       33:0]       commit2_product;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic    [HISTORY-1:0][15:0] history_q;
-
-  assign commit2_product = 34'(commit2_quarter_q) * 34'd52429;
-  assign ahead2          = !idle_q && $signed(next_free_q - lead1_q) > 0;
-  assign capped3         = $signed(start2_q - cap2_q) > 0;
-
-  always_comb begin
-    idle_d = idle_q;
-    if (!ahead2) idle_d = 1'b1;
-    if (commit3_q) idle_d = 1'b0;
-  end
+  hg_cycle_ns_t largest_gap_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      turn_q            <= 1'b1;
-      fresh_q           <= 1'b1;
-      deficit_q         <= '0;
-      refill_q          <= '0;
-      settle_q          <= 4'(SETTLE);
-      next_free_q       <= '0;
-      idle_q            <= 1'b1;
-      launch_wait_q     <= 1'b0;
-      launch_at_q       <= '0;
-      now1_q            <= '0;
-      sync1_q           <= '0;
-      lead1_q           <= '0;
-      launch_ahead1_q   <= 1'b0;
-      launch_lead_q     <= '0;
-      start2_q          <= '0;
-      cap2_q            <= '0;
-      now2_q            <= '0;
-      sync2_q           <= '0;
-      start3_q          <= '0;
-      now3_q            <= '0;
-      sync3_q           <= '0;
-      offset4_q         <= '0;
-      start4_q          <= '0;
-      sync4_q           <= '0;
-      launch5_low_q     <= '0;
-      launch5_carry_q   <= 1'b0;
-      launch5_high_q    <= '0;
-      start5_q          <= '0;
-      start6_q          <= '0;
-      launch6_q         <= '0;
-      window_q          <= '0;
-      commit1_q         <= 1'b0;
-      commit1_length_q  <= '0;
-      commit1_start_q   <= '0;
-      commit2_q         <= 1'b0;
-      commit2_quarter_q <= '0;
-      commit2_start_q   <= '0;
-      commit3_q         <= 1'b0;
-      commit3_wire_q    <= '0;
-      commit3_start_q   <= '0;
-      history_q         <= '0;
+      largest_gap_q <= '1;
+    end else if (table_info_i[epoch_i.active].length != '0) begin
+      largest_gap_q <= table_info_i[epoch_i.active].largest_gap;
+    end else if (timebus_i.cycle_len_ns > EMPTY_MARGIN_NS) begin
+      largest_gap_q <= timebus_i.cycle_len_ns - EMPTY_MARGIN_NS;
     end else begin
-      turn_q    <= turn_d;
-      fresh_q   <= fresh_d;
-      deficit_q <= deficit_d;
-
-      for (int q = 0; q < 2; q++) begin
-        if (deq_valid_o && deq_queue_o == hg_queue_t'(q)) begin
-          refill_q[q] <= 2'(HEAD_FETCH_CYCLES);
-        end else if (refill_q[q] != '0) begin
-          refill_q[q] <= refill_q[q] - 1'b1;
-        end
-      end
-
-      if (commit) begin
-        settle_q <= 4'(SETTLE);
-      end else if (settle_q != '0) begin
-        settle_q <= settle_q - 1'b1;
-      end
-
-      // time samples
-      now1_q <= timebus_i.continuous_ns[31:0];
-      sync1_q <= timebus_i.now.ns;
-      lead1_q <= timebus_i.continuous_ns[31:0] + LEAD_NS;
-      launch_ahead1_q <= launch_wait_q && $signed(launch_at_q - timebus_i.continuous_ns[31:0]) > 0;
-
-      // later of next free and now plus lead, and the cap
-      start2_q <= ahead2 ? next_free_q : lead1_q;
-      cap2_q <= (launch_ahead1_q ? launch_lead_q : lead1_q) + window_q;
-      now2_q <= now1_q;
-      sync2_q <= sync1_q;
-      idle_q <= idle_d;
-
-      start3_q <= capped3 ? cap2_q : start2_q;
-      now3_q <= now2_q;
-      sync3_q <= sync2_q;
-
-      // launch time in synchronized ns, the 64-bit add in two halves
-      offset4_q <= start3_q - now3_q;
-      start4_q <= start3_q;
-      sync4_q <= sync3_q;
-
-      {launch5_carry_q, launch5_low_q} <= {1'b0, sync4_q[31:0]} + {1'b0, offset4_q};
-      launch5_high_q <= sync4_q[63:32];
-      start5_q <= start4_q;
-
-      launch6_q <= {launch5_high_q + 32'(launch5_carry_q), launch5_low_q};
-      start6_q <= start5_q;
-
-      // committed frame
-      commit1_q <= commit;
-      if (commit) begin
-        commit1_length_q <= pick.length;
-        commit1_start_q  <= pick.is_sync ? start6_q : start3_q;
-      end
-
-      commit2_q         <= commit1_q;
-      commit2_quarter_q <= {commit1_length_q, 2'b00} + QUARTER_BIAS;
-      commit2_start_q   <= commit1_start_q;
-
-      commit3_q         <= commit2_q;
-      commit3_wire_q    <= commit2_product[33:18];
-      commit3_start_q   <= commit2_start_q;
-      if (commit2_q) begin
-        history_q[0] <= commit2_product[33:18];
-        for (int unsigned i = 1; i < HISTORY; i++) history_q[i] <= history_q[i-1];
-      end
-
-      if (commit3_q) next_free_q <= commit3_start_q + 32'(commit3_wire_q);
-
-      window_q <= 32'(history_q[0]) + 32'(history_q[1]) + 32'(history_q[2]) + BACKLOG_NS;
-
-      if (commit && pick.is_sync) begin
-        launch_wait_q <= 1'b1;
-        launch_at_q   <= start6_q;
-        launch_lead_q <= start6_q + LEAD_NS;
-      end else if (launch_wait_q && $signed(now1_q - launch_at_q) > 0) begin
-        launch_wait_q <= 1'b0;
-      end
+      largest_gap_q <= '0;
     end
   end
 
-  // queue handshake
-  `HG_INVARIANT(a_deq_head_valid, clk_i, rst_ni, !deq_valid_o || qhead_i[deq_queue_o].valid)
-  `HG_INVARIANT(a_deq_is_commit, clk_i, rst_ni, deq_valid_o == (fetch_valid_o && fetch_ready_i))
-  `HG_INVARIANT(a_launch_sync_only, clk_i, rst_ni,
-                !fetch_valid_o || fetch_o.launch_valid == pick.is_sync)
-  `HG_ASSERT(a_no_pop_before_update, clk_i, rst_ni, deq_valid_o |=> !deq_valid_o)
-  `HG_ASSERT(a_pop_shown, clk_i, rst_ni, deq_valid_o |=> !qhead_i[$past(deq_queue_o)
-                                         ].valid || qhead_i[$past(deq_queue_o)].handle != $past
-                                         (pick.handle))
+  hg_wire_projection u_projection (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .timebus_i       (timebus_i),
+      .commit_i        (commit),
+      .commit_launch_i (commit_launch),
+      .commit_length_i (commit_length),
+      .resolve_i       (resolve || empty),
+      .resolve_empty_i (empty),
+      .resolve_time_i  (pending_time),
+      .resolve_length_i(resolve_length),
+      .guard_open_i    (!running && !pending),
+      .guard_known_i   (pending || next_known),
+      .guard_time_i    (pending ? pending_time : next_time),
+      .commit_ready_o  (commit_ready),
+      .resolve_ready_o (resolve_ready),
+      .limit_o         (limit),
+      .floor_o         (floor),
+      .launch_ns_o     (launch_ns),
+      .launch_cont_ns_o(launch_cont_ns)
+  );
 
-  // projection settled before the next commit, and never earlier than the lead
-  `HG_INVARIANT(a_settled, clk_i, rst_ni, !commit || !(commit1_q || commit2_q || commit3_q))
-  `HG_INVARIANT(a_start_after_lead, clk_i, rst_ni, !commit || $signed
-                ((pick.is_sync ? start6_q : start3_q) - timebus_i.continuous_ns[31:0] - FETCH_NS)
-                >= 32'sd0)
+  hg_lower_select u_lower (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .drr_quantum_i   (drr_quantum_i),
+      .qhead_i         (qhead_i),
+      .deq_valid_o     (deq_valid_o),
+      .deq_queue_o     (deq_queue_o),
+      .gap_enable_i    (running),
+      .largest_gap_i   (largest_gap_q),
+      .commit_ready_i  (commit_ready),
+      .limit_i         (limit),
+      .floor_i         (floor),
+      .launch_ns_i     (launch_ns),
+      .launch_cont_ns_i(launch_cont_ns),
+      .offer_valid_o   (lower_valid),
+      .offer_ready_i   (fetch_ready_i && !tt_hold),
+      .offer_o         (lower_fetch),
+      .commit_o        (commit),
+      .commit_launch_o (commit_launch),
+      .commit_length_o (commit_length)
+  );
 
-  // deficits
-  `HG_INVARIANT(a_deficit_bound, clk_i, rst_ni,
-                deficit_q[0] <= DEFICIT_LIMIT && deficit_q[1] <= DEFICIT_LIMIT)
-  `HG_INVARIANT(a_drr_turn_sync, clk_i, rst_ni,
-                !(commit && !strict_valid) || pick_queue == hg_queue_t'(turn_q))
+  // slot frames and discards go ahead of lower classes
+  assign fetch_valid_o = tt_hold ? tt_fetch_valid : lower_valid;
+  assign fetch_o       = tt_hold ? tt_fetch : lower_fetch;
+
+  `HG_INVARIANT(a_one_source, clk_i, rst_ni, !(commit && (resolve || empty)))
+  `HG_INVARIANT(a_host_no_tt, clk_i, rst_ni,
+                HAS_TT || !(fetch_valid_o && fetch_o.tclass == HG_TC_TT))
+  `HG_INVARIANT(
+      a_tt_launch_tagged, clk_i, rst_ni,
+      !(fetch_valid_o && fetch_o.tclass == HG_TC_TT && !fetch_o.discard) || fetch_o.launch_valid)
 
 endmodule

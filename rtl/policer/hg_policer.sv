@@ -278,7 +278,7 @@ module hg_policer
           chain: s1_rec_q.chain,
           arrival_ns: s1_rec_q.arrival.ns
       };
-      s2_target_q <= s1_rec_q.arrival.cycle_num + 1'b1;
+      s2_target_q <= s1_rec_q.arrival.cycle_num;
     end
   end
 

@@ -88,6 +88,7 @@ module hg_top
   logic    buffer_done;
   logic    queue_done;
   logic    policer_done;
+  logic    reconfig_done;
   logic    mgmt_done;
   logic    units_done_q;
   logic    core_ready;
@@ -96,17 +97,33 @@ module hg_top
     if (!rst_core_n) begin
       units_done_q <= 1'b0;
     end else begin
-      units_done_q <= classifier_done && buffer_done && queue_done && policer_done;
+      units_done_q <= classifier_done && buffer_done && queue_done && policer_done
+                      && reconfig_done;
     end
   end
 
   assign core_ready = mgmt_done;
 
-  // configuration; schedule_started only gates table writes inside the
-  // register file, so the top reads every other field
+  // configuration; the bank fields are copies of the reconfiguration
+  // controller's state, so the top reads every other field
   /* verilator lint_off UNUSEDSIGNAL */
   hg_cfg_t cfg;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // schedule epochs and dispatch tables from the reconfiguration controller
+  hg_epoch_t [HG_PORTS-1:0]                       epoch;
+  hg_table_info_t [1:0][HG_MAC_PORTS-1:0]         table_info;
+  logic [HG_MAC_PORTS-1:0]                        entry_req_valid;
+  logic [HG_MAC_PORTS-1:0]                        entry_req_ready;
+  hg_entry_req_t [HG_MAC_PORTS-1:0]               entry_req;
+  logic [HG_MAC_PORTS-1:0]                        entry_rsp_valid;
+  hg_entry_t [HG_MAC_PORTS-1:0]                   entry_rsp;
+  logic                                           step_hold;
+  logic [1:0]                                     stream_rd_valid;
+  logic [1:0]                                     stream_rd_grant;
+  hg_stream_rd_t [1:0]                            stream_rd;
+  logic [1:0]                                     stream_rd_rsp_valid;
+  hg_stream_rec_t                                 stream_rd_rsp;
 
   // tx cycle count shared by the transmitters
   hg_count_t tx_count;
@@ -132,6 +149,7 @@ module hg_top
   logic [HG_PORTS-1:0]           tx_active;
   logic [HG_PORTS-1:0]           tx_late;
   logic [HG_PORTS-1:0]           tx_sent;
+  logic [HG_PORTS-1:0]           tx_underrun;
 
   hg_count_t [HG_MAC_PORTS-1:0]  rx_count_gray;
   logic [HG_MAC_PORTS-1:0]       rx_active;
@@ -163,7 +181,8 @@ module hg_top
         .tx_active_o     (tx_active[port]),
         .rx_dropped_o    (rx_dropped[port]),
         .tx_late_o       (tx_late[port]),
-        .tx_sent_o       (tx_sent[port])
+        .tx_sent_o       (tx_sent[port]),
+        .tx_underrun_o   (tx_underrun[port])
       );
       assign rx_active[port] = in_active[port];
     end else begin : g_unused
@@ -177,6 +196,7 @@ module hg_top
       assign tx_active[port]     = 1'b0;
       assign tx_late[port]       = 1'b0;
       assign tx_sent[port]       = 1'b0;
+      assign tx_underrun[port]   = 1'b0;
     end
   end
 
@@ -209,6 +229,7 @@ module hg_top
   assign tx_active[HG_HOST_PORT] = core_ready;
   assign tx_late[HG_HOST_PORT]   = 1'b0;
   assign tx_sent[HG_HOST_PORT]   = 1'b0;
+  assign tx_underrun[HG_HOST_PORT] = 1'b0;
 
   // time base
   hg_timebus_t                 timebus;
@@ -220,16 +241,26 @@ module hg_top
 
   assign tx_domain_active = |tx_active[MAC_PORTS-1:0];
 
+  // synchronization outputs to the time base
+  logic                             sync_step_valid;
+  hg_ns_t                           sync_step_ns;
+  logic [63:0]                      sync_increment;
+  logic                             sync_synced;
+  logic           [HG_PORTS-1:0]    sync_frame_valid;
+  logic           [HG_PORTS-1:0]    sync_frame_ready;
+  hg_sync_frame_t [HG_PORTS-1:0]    sync_frame;
+
   hg_time_base u_time_base (
     .clk_i           (clk_core_i),
     .rst_ni          (rst_core_n),
     .cycle_len_ns_i  (cfg.cycle_len_ns),
-    .increment_i     (cfg.increment),
-    .synced_i        (!cfg.sync_enable),
-    .step_valid_i    (1'b0),
-    .step_ns_i       ('0),
+    .increment_i     (sync_increment),
+    .synced_i        (sync_synced),
+    .step_valid_i    (sync_step_valid),
+    .step_ns_i       (sync_step_ns),
     .set_valid_i     (time_set_valid),
     .set_ns_i        (time_set_ns),
+    .step_hold_i     (step_hold),
     .rx_count_gray_i (rx_count_gray),
     .rx_active_i     (rx_active),
     .tx_count_gray_i (tx_count_gray),
@@ -268,7 +299,7 @@ module hg_top
         .timebus_i          (timebus),
         .rx_obs_i           (rx_obs[port % HG_MAC_PORTS]),
         .default_vid_i      (cfg.default_vid[port]),
-        .epoch_i            (cfg.active_bank),
+        .epoch_i            (epoch[port]),
         .in_valid_i         (in_valid[port]),
         .in_ready_o         (in_ready[port]),
         .in_word_i          (in_word[port]),
@@ -285,7 +316,10 @@ module hg_top
         .chain_i            (chain),
         .eof_valid_o        (eof_valid[port]),
         .eof_ready_i        (eof_ready[port]),
-        .eof_o              (eof[port])
+        .eof_o              (eof[port]),
+        .sync_valid_o       (sync_frame_valid[port]),
+        .sync_ready_i       (sync_frame_ready[port]),
+        .sync_frame_o       (sync_frame[port])
       );
     end else begin : g_unused
       assign in_ready[port]     = 1'b0;
@@ -295,6 +329,8 @@ module hg_top
       assign beat[port]         = '0;
       assign eof_valid[port]    = 1'b0;
       assign eof[port]          = '0;
+      assign sync_frame_valid[port] = 1'b0;
+      assign sync_frame[port]       = '0;
     end
   end
 
@@ -321,7 +357,12 @@ module hg_top
     .table_req_ready_o  (table_req_ready),
     .table_req_i        (table_req),
     .table_rsp_valid_o  (table_rsp_valid),
-    .table_rsp_o        (table_rsp)
+    .table_rsp_o        (table_rsp),
+    .stream_rd_valid_i     (stream_rd_valid),
+    .stream_rd_grant_o     (stream_rd_grant),
+    .stream_rd_i           (stream_rd),
+    .stream_rd_rsp_valid_o (stream_rd_rsp_valid),
+    .stream_rd_rsp_o       (stream_rd_rsp)
   );
 
   // admission
@@ -503,6 +544,33 @@ module hg_top
   logic [HG_PORTS-1:0]          eg_event_ready;
   hg_eg_event_t [HG_PORTS-1:0]  eg_event;
 
+  // dispatcher counter events
+  logic [HG_MAC_PORTS-1:0]         dispatch_event_valid;
+  logic [HG_MAC_PORTS-1:0]         dispatch_event_ready;
+  hg_eg_event_t [HG_MAC_PORTS-1:0] dispatch_event;
+
+  // scrubber, requester 1 of the stream table read port
+  logic [HG_MAC_PORTS-1:0] scrub_valid;
+  logic [HG_MAC_PORTS-1:0] scrub_ready;
+  hg_stream_t              scrub_stream;
+
+  hg_scrubber #(
+    .STREAMS (STREAMS)
+  ) u_scrubber (
+    .clk_i            (clk_core_i),
+    .rst_ni           (rst_core_n),
+    .init_done_i      (core_ready),
+    .epoch_i          (epoch[HG_HOST_PORT]),
+    .read_req_o       (stream_rd_valid[1]),
+    .read_gnt_i       (stream_rd_grant[1]),
+    .read_o           (stream_rd[1]),
+    .read_rsp_valid_i (stream_rd_rsp_valid[1]),
+    .read_rsp_i       (stream_rd_rsp),
+    .scrub_valid_o    (scrub_valid),
+    .scrub_ready_i    (scrub_ready),
+    .scrub_stream_o   (scrub_stream)
+  );
+
   for (genvar port = 0; port < HG_PORTS; port++) begin : g_egress
     if (port < MAC_PORTS || port == HG_HOST_PORT) begin : g_used
       localparam bit HOST = (port == HG_HOST_PORT);
@@ -514,15 +582,29 @@ module hg_top
       /* verilator lint_on UNUSEDSIGNAL */
       logic         slot_rsp_valid_port;
       hg_slot_rsp_t slot_rsp_port;
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic          entry_req_ready_port;
+      logic          entry_rsp_valid_port;
+      hg_entry_t     entry_rsp_port;
+      logic          scrub_ready_port;
+      logic          event_valid_port;
+      hg_eg_event_t  event_port;
+      /* verilator lint_on UNUSEDSIGNAL */
 
       if (HOST) begin : g_no_slots
         assign slot_rsp_valid_port = 1'b0;
         assign slot_rsp_port       = '0;
       end else begin : g_slots
-        assign slot_req_valid[port % HG_MAC_PORTS] = slot_req_valid_port;
-        assign slot_req[port % HG_MAC_PORTS]       = slot_req_port;
-        assign slot_rsp_valid_port                 = slot_rsp_valid[port % HG_MAC_PORTS];
-        assign slot_rsp_port                       = slot_rsp[port % HG_MAC_PORTS];
+        assign slot_req_valid[port % HG_MAC_PORTS]       = slot_req_valid_port;
+        assign slot_req[port % HG_MAC_PORTS]             = slot_req_port;
+        assign slot_rsp_valid_port                       = slot_rsp_valid[port % HG_MAC_PORTS];
+        assign slot_rsp_port                             = slot_rsp[port % HG_MAC_PORTS];
+        assign entry_req_ready[port % HG_MAC_PORTS]      = entry_req_ready_port;
+        assign entry_rsp_valid[port % HG_MAC_PORTS]      = entry_rsp_valid_port;
+        assign entry_rsp[port % HG_MAC_PORTS]            = entry_rsp_port;
+        assign scrub_ready[port % HG_MAC_PORTS]          = scrub_ready_port;
+        assign dispatch_event_valid[port % HG_MAC_PORTS] = event_valid_port;
+        assign dispatch_event[port % HG_MAC_PORTS]       = event_port;
       end
 
       hg_dispatch #(
@@ -543,7 +625,21 @@ module hg_top
         .slot_req_valid_o (slot_req_valid_port),
         .slot_req_o       (slot_req_port),
         .slot_rsp_valid_i (slot_rsp_valid_port),
-        .slot_rsp_i       (slot_rsp_port)
+        .slot_rsp_i       (slot_rsp_port),
+        .epoch_i          (epoch[port]),
+        .table_info_i     ({table_info[1][port % HG_MAC_PORTS],
+                            table_info[0][port % HG_MAC_PORTS]}),
+        .entry_req_valid_i(!HOST && entry_req_valid[port % HG_MAC_PORTS]),
+        .entry_req_ready_o(entry_req_ready_port),
+        .entry_req_i      (entry_req[port % HG_MAC_PORTS]),
+        .entry_rsp_valid_o(entry_rsp_valid_port),
+        .entry_rsp_o      (entry_rsp_port),
+        .scrub_valid_i    (!HOST && scrub_valid[port % HG_MAC_PORTS]),
+        .scrub_ready_o    (scrub_ready_port),
+        .scrub_stream_i   (scrub_stream),
+        .event_valid_o    (event_valid_port),
+        .event_ready_i    (HOST || dispatch_event_ready[port % HG_MAC_PORTS]),
+        .event_o          (event_port)
       );
 
       hg_egress_port #(
@@ -552,7 +648,6 @@ module hg_top
       ) u_egress (
         .clk_i               (clk_core_i),
         .rst_ni              (rst_core_n),
-        .timebus_i           (timebus),
         .tx_obs_i            (tx_obs),
         .fetch_valid_i       (fetch_valid[port]),
         .fetch_ready_o       (fetch_ready[port]),
@@ -584,6 +679,7 @@ module hg_top
         .tx_active_i         (tx_active[port]),
         .tx_late_i           (tx_late[port]),
         .tx_sent_i           (tx_sent[port]),
+        .tx_underrun_i       (tx_underrun[port]),
         .eg_event_valid_o    (eg_event_valid[port]),
         .eg_event_ready_i    (eg_event_ready[port]),
         .eg_event_o          (eg_event[port])
@@ -591,6 +687,12 @@ module hg_top
     end else begin : g_unused
       assign slot_req_valid[port % HG_MAC_PORTS] = 1'b0;
       assign slot_req[port % HG_MAC_PORTS]       = '0;
+      assign entry_req_ready[port % HG_MAC_PORTS] = 1'b0;
+      assign entry_rsp_valid[port % HG_MAC_PORTS] = 1'b0;
+      assign entry_rsp[port % HG_MAC_PORTS]       = '0;
+      assign scrub_ready[port % HG_MAC_PORTS]     = 1'b1;
+      assign dispatch_event_valid[port % HG_MAC_PORTS] = 1'b0;
+      assign dispatch_event[port % HG_MAC_PORTS]       = '0;
       assign deq_valid[port]                     = 1'b0;
       assign deq_queue[port]                     = '0;
       assign fetch_valid[port]                   = 1'b0;
@@ -610,6 +712,95 @@ module hg_top
       assign eg_event[port]                      = '0;
     end
   end
+
+  // bank state and schedule registers
+  logic        control_valid;
+  logic        control_active_bank;
+  logic        control_started;
+  logic        active_bank;
+  logic        schedule_started;
+  logic [1:0]  bank_writable;
+  logic [1:0]  bank_written;
+  logic        write_refused;
+
+  // schedule and sync register blocks
+  logic        sched_req_valid;
+  logic        sched_req_ready;
+  hg_reg_req_t sched_req;
+  logic        sched_rsp_valid;
+  hg_reg_rsp_t sched_rsp;
+  logic        validate_done;
+  logic        commit_activated;
+  logic        commit_refused;
+  logic        sync_req_valid;
+  logic        sync_req_ready;
+  hg_reg_req_t sync_req;
+  logic        sync_rsp_valid;
+  hg_reg_rsp_t sync_rsp;
+  logic        sync_state;
+
+  hg_reconfig #(
+    .MAC_PORTS        (MAC_PORTS),
+    .STREAMS          (STREAMS),
+    .DISPATCH_ENTRIES (DISPATCH_ENTRIES),
+    .EPOCH_COPIES     (HG_PORTS)
+  ) u_reconfig (
+    .clk_i                 (clk_core_i),
+    .rst_ni                (rst_core_n),
+    .init_done_o           (reconfig_done),
+    .timebus_i             (timebus),
+    .step_hold_o           (step_hold),
+    .control_valid_i       (control_valid),
+    .control_active_bank_i (control_active_bank),
+    .control_started_i     (control_started),
+    .active_bank_o         (active_bank),
+    .schedule_started_o    (schedule_started),
+    .bank_writable_o       (bank_writable),
+    .bank_written_i        (bank_written),
+    .write_refused_o       (write_refused),
+    .req_valid_i           (sched_req_valid),
+    .req_ready_o           (sched_req_ready),
+    .req_i                 (sched_req),
+    .rsp_valid_o           (sched_rsp_valid),
+    .rsp_o                 (sched_rsp),
+    .validate_done_o       (validate_done),
+    .commit_activated_o    (commit_activated),
+    .commit_refused_o      (commit_refused),
+    .epoch_o               (epoch),
+    .table_info_o          (table_info),
+    .entry_req_valid_o     (entry_req_valid),
+    .entry_req_ready_i     (entry_req_ready),
+    .entry_req_o           (entry_req),
+    .entry_rsp_valid_i     (entry_rsp_valid),
+    .entry_rsp_i           (entry_rsp),
+    .stream_rd_valid_o     (stream_rd_valid[0]),
+    .stream_rd_grant_i     (stream_rd_grant[0]),
+    .stream_rd_o           (stream_rd[0]),
+    .stream_rd_rsp_valid_i (stream_rd_rsp_valid[0]),
+    .stream_rd_rsp_i       (stream_rd_rsp)
+  );
+
+  // synchronization, with its own register block
+  hg_sync u_sync (
+    .clk_i            (clk_core_i),
+    .rst_ni           (rst_core_n),
+    .enable_i         (cfg.sync_enable),
+    .base_increment_i (cfg.increment),
+    .timebus_i        (timebus),
+    .frame_valid_i    (sync_frame_valid),
+    .frame_ready_o    (sync_frame_ready),
+    .frame_i          (sync_frame),
+    .reg_req_valid_i  (sync_req_valid),
+    .reg_req_ready_o  (sync_req_ready),
+    .reg_req_i        (sync_req),
+    .reg_rsp_valid_o  (sync_rsp_valid),
+    .reg_rsp_o        (sync_rsp),
+    .state_irq_o      (sync_state),
+    .step_valid_o     (sync_step_valid),
+    .step_ns_o        (sync_step_ns),
+    .increment_o      (sync_increment),
+    .synced_o         (sync_synced)
+  );
 
   // management
   hg_mgmt #(
@@ -648,6 +839,28 @@ module hg_top
     .timebus_i              (timebus),
     .time_set_valid_o       (time_set_valid),
     .time_set_ns_o          (time_set_ns),
+    .control_valid_o        (control_valid),
+    .control_active_bank_o  (control_active_bank),
+    .control_started_o      (control_started),
+    .active_bank_i          (active_bank),
+    .schedule_started_i     (schedule_started),
+    .bank_writable_i        (bank_writable),
+    .bank_written_o         (bank_written),
+    .sched_req_valid_o      (sched_req_valid),
+    .sched_req_ready_i      (sched_req_ready),
+    .sched_req_o            (sched_req),
+    .sched_rsp_valid_i      (sched_rsp_valid),
+    .sched_rsp_i            (sched_rsp),
+    .sync_req_valid_o       (sync_req_valid),
+    .sync_req_ready_i       (sync_req_ready),
+    .sync_req_o             (sync_req),
+    .sync_rsp_valid_i       (sync_rsp_valid),
+    .sync_rsp_i             (sync_rsp),
+    .sched_write_refused_i  (write_refused),
+    .validate_done_i        (validate_done),
+    .commit_activated_i     (commit_activated),
+    .commit_refused_i       (commit_refused),
+    .sync_state_i           (sync_state),
     .in_event_valid_i       (in_event_valid),
     .in_event_ready_o       (in_event_ready),
     .in_event_i             (in_event),
@@ -657,6 +870,9 @@ module hg_top
     .eg_event_valid_i       (eg_event_valid),
     .eg_event_ready_o       (eg_event_ready),
     .eg_event_i             (eg_event),
+    .dispatch_event_valid_i (dispatch_event_valid),
+    .dispatch_event_ready_o (dispatch_event_ready),
+    .dispatch_event_i       (dispatch_event),
     .mac_rx_dropped_i       (rx_dropped),
     .queue_discard_valid_i  (queue_discard_valid),
     .queue_discard_frames_i (queue_discard_frames),

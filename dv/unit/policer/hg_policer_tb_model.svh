@@ -470,7 +470,7 @@ class model;
           handle: frame.rec.chain.head,
           length: frame.rec.length,
           is_sync: frame.rec.is_sync,
-          target_cycle: frame.rec.arrival.cycle_num + 1
+          target_cycle: frame.rec.arrival.cycle_num
       };
       if (frame.slot_request != want_slot) begin
         error($sformatf(

@@ -1,0 +1,32 @@
+[tasks]
+bounded
+invariants
+cover
+
+[options]
+# bounded, 16 cycles from reset: the slot initialization, an enqueue and an
+# entry that discards two late frames end by step 14
+bounded: mode bmc
+bounded: depth 16
+invariants: mode bmc
+invariants: depth 16
+cover: mode cover
+cover: depth 16
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D FORMAL -I rtl/include --top hg_slot_outcome_harness hg_pkg.sv hg_ram_1r1w.sv hg_slot_pipeline.sv hg_slot_service.sv hg_slot_outcome_harness.sv
+prep -top hg_slot_outcome_harness
+memory_map
+bounded: chformal -assert -remove n:u_service.* n:u_slots.*
+cover: chformal -assert -remove n:u_service.* n:u_slots.*
+
+[files]
+rtl/include/hg_assert.svh rtl/include/hg_assert.svh
+rtl/pkg/hg_pkg.sv
+rtl/common/hg_ram_1r1w.sv
+rtl/queue/hg_slot_pipeline.sv
+rtl/dispatch/hg_slot_service.sv
+formal/dispatch/hg_slot_outcome_harness.sv

@@ -1,0 +1,509 @@
+module hg_table_walker
+  import hg_pkg::*;
+(
+    input logic clk_i,
+    // disable iff in the assertions samples the reset as a plain signal
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // the walker works on cycle position, synchronized and continuous time
+    /* verilator lint_off UNUSEDSIGNAL */
+    input hg_timebus_t timebus_i,
+    input hg_epoch_t epoch_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // only the lengths are read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input hg_table_info_t [1:0] table_info_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output logic          read_o,
+    output logic          read_bank_o,
+    output hg_entry_idx_t read_index_o,
+    input  logic          read_valid_i,
+    input  hg_entry_t     read_entry_i,
+
+    output logic                 entry_valid_o,
+    input  logic                 entry_ready_i,
+    output hg_stream_t           entry_stream_o,
+    output hg_cycle_num_t        entry_target_o,
+    output hg_ns_t               entry_launch_ns_o,
+    output hg_ns_t               entry_launch_cont_ns_o,
+    output logic          [31:0] entry_time_o,
+
+    output logic        running_o,
+    output logic        next_known_o,
+    output logic [31:0] next_time_o
+);
+
+  `include "hg_assert.svh"
+
+  localparam int unsigned REL_W = 34;
+  localparam int unsigned GEN_W = 3;
+
+  typedef logic signed [REL_W-1:0] rel_t;
+  typedef logic [GEN_W-1:0] gen_t;
+
+  localparam rel_t LEAD = rel_t'(HG_DISPATCH_LEAD_NS);
+  localparam rel_t REL_MAX = {1'b0, {(REL_W - 1) {1'b1}}};
+  localparam rel_t REL_MIN = {1'b1, {(REL_W - 1) {1'b0}}};
+  // the guard needs no entry time further ahead than this
+  localparam rel_t GUARD_HORIZON = rel_t'(1) <<< 30;
+
+  // An empty table is walked as one placeholder entry this far ahead of the
+  // next cycle start, so the walker moves on in time and the guard keeps a
+  // bound while a bank without entries is in use.
+  localparam int unsigned PLACEHOLDER_NS = 64;
+
+  typedef enum logic [1:0] {
+    WALK_IDLE = 2'd0,
+    WALK_SEEK = 2'd1,
+    WALK_RUN  = 2'd2
+  } walk_state_e;
+
+  typedef struct packed {
+    gen_t          gen;
+    logic          placeholder;
+    hg_cycle_num_t cycle;
+    hg_entry_idx_t index;
+    logic          bank;
+    hg_entry_t     entry;
+  } candidate_t;
+
+  // time sample
+  hg_timebus_t time_q;
+  logic        time_live;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      time_q <= '0;
+    end else begin
+      time_q <= timebus_i;
+    end
+  end
+
+  // the current bus too, so that no entry of the old timeline is handed over
+  // in the cycle of a step
+  assign time_live = epoch_i.running && time_q.cycle_valid && !time_q.stepped
+                  && timebus_i.cycle_valid && !timebus_i.stepped && time_q.cycle_len_ns != '0;
+
+  // walker state
+  walk_state_e            state_q;
+  gen_t                   gen_q;
+  hg_cycle_num_t          cursor_cycle_q;
+  hg_entry_idx_t          cursor_index_q;
+  logic                   cursor_moved_q;
+  logic                   bank_q;
+  logic                   seek_wait_q;
+  logic                   need_load_q;
+  logic                   loaded_valid_q;
+  candidate_t             loaded_q;
+  logic                   next_known_q;
+  logic            [31:0] next_time_q;
+
+  hg_entry_count_t        length;
+  logic                   bank_ready;
+  logic                   at_entry;
+  logic                   at_empty;
+  logic                   last_entry;
+  logic                   issue;
+  logic                   issue_read;
+  logic                   issue_placeholder;
+
+  assign length = table_info_i[bank_q].length;
+  assign bank_ready = !cursor_moved_q;
+  assign at_entry = hg_entry_count_t'(cursor_index_q) < length;
+  assign at_empty = length == '0;
+  assign last_entry = hg_entry_count_t'(cursor_index_q) + 1'b1 >= length;
+
+  assign issue = bank_ready && ((state_q == WALK_SEEK && !seek_wait_q)
+                             || (state_q == WALK_RUN && need_load_q));
+  assign issue_read = issue && at_entry;
+  assign issue_placeholder = issue && at_empty;
+
+  assign read_o = issue_read;
+  assign read_bank_o = bank_q;
+  assign read_index_o = cursor_index_q;
+
+  // candidate of the last issue, from the RAM or a placeholder
+  logic       issued_q;
+  logic       issued_placeholder_q;
+  candidate_t issued_tag_q;
+  candidate_t issued;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issued_q             <= 1'b0;
+      issued_placeholder_q <= 1'b0;
+      issued_tag_q         <= '0;
+    end else begin
+      issued_q <= issue_read || issue_placeholder;
+      issued_placeholder_q <= issue_placeholder;
+      issued_tag_q <= '{
+          gen: gen_q,
+          placeholder: issue_placeholder,
+          cycle: cursor_cycle_q,
+          index: cursor_index_q,
+          bank: bank_q,
+          entry: '0
+      };
+    end
+  end
+
+  always_comb begin
+    issued = issued_tag_q;
+    if (issued_placeholder_q) begin
+      issued.entry = '{
+          offset: time_q.cycle_len_ns - hg_cycle_ns_t'(PLACEHOLDER_NS),
+          stream: '0,
+          next_cycle: 1'b0
+      };
+    end else begin
+      issued.entry = read_entry_i;
+    end
+  end
+
+  // evaluation pipeline: the entry time relative to now, from one time sample
+  logic                            eval0_valid_q;
+  candidate_t                      eval0_q;
+  logic                            eval1_valid_q;
+  candidate_t                      eval1_q;
+  hg_timebus_t                     eval1_time_q;
+  hg_cycle_num_t                   eval1_ahead_q;
+  logic signed   [HG_CYCLE_NS_W:0] eval1_within_q;
+  hg_cycle_num_t                   eval1_target_q;
+  logic                            eval2_valid_q;
+  candidate_t                      eval2_q;
+  hg_timebus_t                     eval2_time_q;
+  hg_cycle_num_t                   eval2_target_q;
+  rel_t                            eval2_cycles_q;
+  logic signed   [HG_CYCLE_NS_W:0] eval2_within_q;
+  logic                            eval2_far_q;
+  logic                            eval2_passed_q;
+  logic                            eval3_valid_q;
+  candidate_t                      eval3_q;
+  // the last stages read only synchronized and continuous time
+  /* verilator lint_off UNUSEDSIGNAL */
+  hg_timebus_t                     eval3_time_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  hg_cycle_num_t                   eval3_target_q;
+  rel_t                            eval3_rel_q;
+  logic                            eval4_valid_q;
+  candidate_t                      eval4_q;
+  hg_cycle_num_t                   eval4_target_q;
+  logic                            eval4_due_q;
+  logic                            eval4_passed_q;
+  logic          [           31:0] eval4_guard_q;
+  logic          [           31:0] eval4_sync_low_q;
+  logic                            eval4_sync_carry_q;
+  logic          [           31:0] eval4_sync_high_q;
+  logic          [           31:0] eval4_cont_low_q;
+  logic                            eval4_cont_carry_q;
+  logic          [           31:0] eval4_cont_high_q;
+  logic          [           31:0] eval4_rel_high_q;
+  logic                            result_valid_q;
+  candidate_t                      result_q;
+  hg_cycle_num_t                   result_target_q;
+  logic                            result_due_q;
+  logic                            result_passed_q;
+  logic          [           31:0] result_time_q;
+  hg_ns_t                          result_sync_q;
+  hg_ns_t                          result_cont_q;
+
+  logic                            eval0_valid_d;
+  candidate_t                      eval0_d;
+  logic signed   [      REL_W-1:0] cycles2;
+  rel_t                            rel3;
+  // clamped to 2^30, so the high bits are zero or a sign
+  /* verilator lint_off UNUSEDSIGNAL */
+  rel_t                            guard_rel;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                            ahead_minus_one;
+
+  always_comb begin
+    eval0_valid_d = 1'b0;
+    eval0_d       = issued;
+    if (state_q == WALK_SEEK && issued_q) begin
+      eval0_valid_d = 1'b1;
+    end else if (state_q == WALK_RUN && loaded_valid_q) begin
+      eval0_valid_d = 1'b1;
+      eval0_d       = loaded_q;
+    end
+  end
+
+  assign ahead_minus_one = eval1_ahead_q == '1;
+
+  always_comb begin
+    unique case (eval1_ahead_q)
+      32'd0:   cycles2 = '0;
+      32'd1:   cycles2 = rel_t'(eval1_time_q.cycle_len_ns);
+      32'd2:   cycles2 = rel_t'(eval1_time_q.cycle_len_ns) <<< 1;
+      default: cycles2 = -rel_t'(eval1_time_q.cycle_len_ns);
+    endcase
+  end
+
+  assign rel3 = eval2_far_q ? REL_MAX : eval2_passed_q ? REL_MIN
+              : eval2_cycles_q + rel_t'(eval2_within_q);
+  assign guard_rel = (eval3_rel_q > GUARD_HORIZON) ? GUARD_HORIZON : eval3_rel_q;
+
+  // the low ns of continuous time, kept for the guard time of the last stage
+  logic [31:0] eval4_cont_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eval0_valid_q  <= 1'b0;
+      eval1_valid_q  <= 1'b0;
+      eval2_valid_q  <= 1'b0;
+      eval3_valid_q  <= 1'b0;
+      eval4_valid_q  <= 1'b0;
+      result_valid_q <= 1'b0;
+    end else begin
+      eval0_valid_q  <= eval0_valid_d;
+      eval1_valid_q  <= eval0_valid_q;
+      eval2_valid_q  <= eval1_valid_q;
+      eval3_valid_q  <= eval2_valid_q;
+      eval4_valid_q  <= eval3_valid_q;
+      result_valid_q <= eval4_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    eval0_q <= eval0_d;
+
+    // cycles ahead of now, ns within the cycle, target cycle
+    eval1_q <= eval0_q;
+    eval1_time_q <= time_q;
+    eval1_ahead_q <= eval0_q.cycle - time_q.cycle_num;
+    eval1_within_q <= $signed({1'b0, eval0_q.entry.offset}) - $signed({1'b0, time_q.cycle_ns});
+    eval1_target_q <= eval0_q.cycle - hg_cycle_num_t'(eval0_q.entry.next_cycle);
+
+    // whole cycles in ns, for one cycle behind to two ahead
+    eval2_q <= eval1_q;
+    eval2_time_q <= eval1_time_q;
+    eval2_target_q <= eval1_target_q;
+    eval2_cycles_q <= cycles2;
+    eval2_within_q <= eval1_within_q;
+    eval2_far_q <= !eval1_ahead_q[31] && eval1_ahead_q > 32'd2;
+    eval2_passed_q <= eval1_ahead_q[31] && !ahead_minus_one;
+
+    eval3_q <= eval2_q;
+    eval3_time_q <= eval2_time_q;
+    eval3_target_q <= eval2_target_q;
+    eval3_rel_q <= rel3;
+
+    // due check and the low halves of both launch times
+    eval4_q <= eval3_q;
+    eval4_target_q <= eval3_target_q;
+    eval4_due_q <= eval3_rel_q <= LEAD;
+    eval4_passed_q <= eval3_rel_q < 0;
+    eval4_guard_q <= guard_rel[31:0];
+    eval4_cont_q <= eval3_time_q.continuous_ns[31:0];
+    {eval4_sync_carry_q, eval4_sync_low_q} <= {1'b0, eval3_time_q.now.ns[31:0]}
+                                              + {1'b0, eval3_rel_q[31:0]};
+    {eval4_cont_carry_q, eval4_cont_low_q} <= {1'b0, eval3_time_q.continuous_ns[31:0]}
+                                              + {1'b0, eval3_rel_q[31:0]};
+    eval4_sync_high_q <= eval3_time_q.now.ns[63:32];
+    eval4_cont_high_q <= eval3_time_q.continuous_ns[63:32];
+    eval4_rel_high_q <= 32'($signed(eval3_rel_q[REL_W-1:32]));
+
+    result_q <= eval4_q;
+    result_target_q <= eval4_target_q;
+    result_due_q <= eval4_due_q;
+    result_passed_q <= eval4_passed_q;
+    result_time_q <= eval4_cont_q + eval4_guard_q;
+    result_sync_q <= {
+      eval4_sync_high_q + eval4_rel_high_q + 32'(eval4_sync_carry_q), eval4_sync_low_q
+    };
+    result_cont_q <= {
+      eval4_cont_high_q + eval4_rel_high_q + 32'(eval4_cont_carry_q), eval4_cont_low_q
+    };
+  end
+
+  // walker control
+  logic          result;
+  logic          reload;
+  logic          hand_over;
+  walk_state_e   state_d;
+  gen_t          gen_d;
+  hg_cycle_num_t cursor_cycle_d;
+  hg_entry_idx_t cursor_index_d;
+  logic          cursor_moved_d;
+  logic          seek_wait_d;
+  logic          need_load_d;
+  logic          loaded_valid_d;
+  candidate_t    loaded_d;
+
+  assign result = result_valid_q && result_q.gen == gen_q;
+
+  // the bank of the loaded entry's cycle changed at a commit point, or the
+  // length it was read under no longer holds
+  assign reload = state_q == WALK_RUN && loaded_valid_q && bank_ready
+               && (loaded_q.bank != bank_q
+                   || (loaded_q.placeholder ? !at_empty : !at_entry));
+
+  assign entry_valid_o = state_q == WALK_RUN && result && result_due_q && !result_passed_q
+                      && !result_q.placeholder && !reload;
+  assign hand_over = entry_valid_o && entry_ready_i;
+
+  always_comb begin
+    state_d        = state_q;
+    gen_d          = gen_q;
+    cursor_cycle_d = cursor_cycle_q;
+    cursor_index_d = cursor_index_q;
+    cursor_moved_d = 1'b0;
+    seek_wait_d    = seek_wait_q;
+    need_load_d    = need_load_q;
+    loaded_valid_d = loaded_valid_q;
+    loaded_d       = loaded_q;
+
+    // issue
+    if (issue) begin
+      if (at_entry) begin
+        if (state_q == WALK_SEEK) begin
+          if (last_entry) begin
+            cursor_cycle_d = cursor_cycle_q + 1'b1;
+            cursor_moved_d = 1'b1;
+            cursor_index_d = '0;
+          end else begin
+            cursor_index_d = cursor_index_q + 1'b1;
+          end
+        end else begin
+          need_load_d = 1'b0;
+        end
+      end else if (at_empty) begin
+        if (state_q == WALK_SEEK) begin
+          seek_wait_d = 1'b1;
+        end else begin
+          need_load_d = 1'b0;
+        end
+      end else begin
+        // the table shrank below the cursor
+        cursor_cycle_d = cursor_cycle_q + 1'b1;
+        cursor_moved_d = 1'b1;
+        cursor_index_d = '0;
+      end
+    end
+
+    // loaded entry in normal operation
+    if (state_q == WALK_RUN && issued_q && !need_load_q && !loaded_valid_q) begin
+      loaded_valid_d = 1'b1;
+      loaded_d       = issued;
+      loaded_d.gen   = gen_q;
+    end
+
+    // results
+    if (state_q == WALK_SEEK && result) begin
+      if (!result_due_q) begin
+        state_d        = WALK_RUN;
+        gen_d          = gen_q + 1'b1;
+        cursor_cycle_d = result_q.cycle;
+        cursor_moved_d = 1'b1;
+        cursor_index_d = result_q.index;
+        seek_wait_d    = 1'b0;
+        need_load_d    = 1'b0;
+        loaded_valid_d = 1'b1;
+        loaded_d       = result_q;
+        loaded_d.gen   = gen_q + 1'b1;
+      end else if (result_q.placeholder) begin
+        cursor_cycle_d = result_q.cycle + 1'b1;
+        cursor_moved_d = 1'b1;
+        cursor_index_d = '0;
+        seek_wait_d    = 1'b0;
+      end
+    end
+
+    if (reload) begin
+      gen_d          = gen_q + 1'b1;
+      loaded_valid_d = 1'b0;
+      need_load_d    = 1'b1;
+    end else if (state_q == WALK_RUN && result && result_due_q
+                 && (hand_over || result_passed_q || result_q.placeholder)) begin
+      gen_d          = gen_q + 1'b1;
+      loaded_valid_d = 1'b0;
+      need_load_d    = 1'b1;
+      if (result_q.placeholder || last_entry) begin
+        cursor_cycle_d = cursor_cycle_q + 1'b1;
+        cursor_moved_d = 1'b1;
+        cursor_index_d = '0;
+      end else begin
+        cursor_index_d = cursor_index_q + 1'b1;
+      end
+    end
+
+    // start and stop
+    if (!time_live) begin
+      state_d        = WALK_IDLE;
+      gen_d          = gen_q + 1'b1;
+      seek_wait_d    = 1'b0;
+      need_load_d    = 1'b0;
+      loaded_valid_d = 1'b0;
+    end else if (state_q == WALK_IDLE) begin
+      state_d        = WALK_SEEK;
+      cursor_cycle_d = time_q.cycle_num;
+      cursor_moved_d = 1'b1;
+      cursor_index_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q        <= WALK_IDLE;
+      gen_q          <= '0;
+      cursor_cycle_q <= '0;
+      cursor_index_q <= '0;
+      cursor_moved_q <= 1'b1;
+      bank_q         <= 1'b0;
+      seek_wait_q    <= 1'b0;
+      need_load_q    <= 1'b0;
+      loaded_valid_q <= 1'b0;
+      loaded_q       <= '0;
+      next_known_q   <= 1'b0;
+      next_time_q    <= '0;
+    end else begin
+      state_q <= state_d;
+      gen_q <= gen_d;
+      cursor_cycle_q <= cursor_cycle_d;
+      cursor_index_q <= cursor_index_d;
+      cursor_moved_q <= cursor_moved_d;
+      seek_wait_q <= seek_wait_d;
+      need_load_q <= need_load_d;
+      loaded_valid_q <= loaded_valid_d;
+      loaded_q <= loaded_d;
+
+      // the shadow bank from a pending boundary on and before the active one
+      bank_q <= (epoch_i.pending && $signed(
+          cursor_cycle_q - epoch_i.pending_cycle
+      ) >= 0) || $signed(
+          cursor_cycle_q - epoch_i.since_cycle
+      ) < 0 ? !epoch_i.active : epoch_i.active;
+
+      if (gen_d != gen_q) begin
+        next_known_q <= 1'b0;
+      end else if (state_q == WALK_RUN && result) begin
+        next_known_q <= 1'b1;
+        next_time_q  <= result_time_q;
+      end
+    end
+  end
+
+  assign entry_stream_o         = result_q.entry.stream;
+  assign entry_target_o         = result_target_q;
+  assign entry_launch_ns_o      = result_sync_q;
+  assign entry_launch_cont_ns_o = result_cont_q;
+  assign entry_time_o           = result_time_q;
+
+  assign running_o              = state_q != WALK_IDLE;
+  assign next_known_o           = state_q == WALK_RUN && next_known_q;
+  assign next_time_o            = next_time_q;
+
+  `HG_INVARIANT(a_read_in_range, clk_i, rst_ni, !read_o || hg_entry_count_t'(read_index_o) < length)
+  `HG_INVARIANT(a_read_returns, clk_i, rst_ni, read_valid_i == (issued_q && !issued_placeholder_q))
+  `HG_INVARIANT(a_hand_over_runs, clk_i, rst_ni, !entry_valid_o || time_live)
+  `HG_INVARIANT(a_no_load_while_pending, clk_i, rst_ni, !(need_load_q && loaded_valid_q))
+  `HG_ASSERT(a_entry_held, clk_i, rst_ni,
+             entry_valid_o && !entry_ready_i |=> entry_valid_o || !time_live || reload)
+  `HG_ASSERT(a_hand_over_in_lead, clk_i, rst_ni, hand_over |-> $signed
+                                                 (entry_time_o - timebus_i.continuous_ns[31:0])
+                                                 <= $signed(32'(HG_DISPATCH_LEAD_NS)))
+
+endmodule
