@@ -38,7 +38,6 @@ module hg_cuckoo_lookup
     logic           epoch;
     hg_cuckoo_key_t key;
     logic [2:0]     pcp;
-    logic           is_sync;
     logic           short_header;
   } context_t;
 
@@ -46,7 +45,6 @@ module hg_cuckoo_lookup
     hg_port_t   port;
     hg_vid_t    vid;
     logic [2:0] pcp;
-    logic       is_sync;
     logic       hit;
     hg_stream_t stream;
   } result_t;
@@ -104,7 +102,6 @@ module hg_cuckoo_lookup
   // parse
   hg_cuckoo_key_t       parsed_key;
   logic           [2:0] parsed_pcp;
-  logic                 parsed_sync;
   logic                 parsed_short;
 
   hg_header_parser u_parser (
@@ -113,7 +110,6 @@ module hg_cuckoo_lookup
       .default_vid_i (accept_req_q.default_vid),
       .key_o         (parsed_key),
       .pcp_o         (parsed_pcp),
-      .is_sync_o     (parsed_sync),
       .short_o       (parsed_short)
   );
 
@@ -131,7 +127,6 @@ module hg_cuckoo_lookup
         parse_q.epoch        <= accept_req_q.epoch;
         parse_q.key          <= parsed_key;
         parse_q.pcp          <= parsed_pcp;
-        parse_q.is_sync      <= parsed_sync;
         parse_q.short_header <= parsed_short;
       end
     end
@@ -205,13 +200,12 @@ module hg_cuckoo_lookup
     end else begin
       compare_valid_q <= read_valid_q;
       if (read_valid_q) begin
-        compare_epoch_q   <= read_q.epoch;
-        compare_q.port    <= read_q.port;
-        compare_q.vid     <= read_q.key.vid;
-        compare_q.pcp     <= read_q.pcp;
-        compare_q.is_sync <= read_q.is_sync;
-        compare_q.hit     <= match_any;
-        compare_q.stream  <= match_any ? match_stream : '0;
+        compare_epoch_q  <= read_q.epoch;
+        compare_q.port   <= read_q.port;
+        compare_q.vid    <= read_q.key.vid;
+        compare_q.pcp    <= read_q.pcp;
+        compare_q.hit    <= match_any;
+        compare_q.stream <= match_any ? match_stream : '0;
       end
     end
   end
@@ -254,7 +248,6 @@ module hg_cuckoo_lookup
         rsp_q.rec                  <= record_q.hit ? stream_rd_data_i : '0;
         rsp_q.vid                  <= record_q.vid;
         rsp_q.pcp                  <= record_q.pcp;
-        rsp_q.is_sync              <= record_q.is_sync;
       end
     end
   end

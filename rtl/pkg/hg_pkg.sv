@@ -238,7 +238,6 @@ package hg_pkg;
     hg_stream_rec_t rec;
     hg_vid_t        vid;
     logic [2:0]     pcp;
-    logic           is_sync;
   } hg_lookup_rsp_t;
 
   typedef enum logic [2:0] {

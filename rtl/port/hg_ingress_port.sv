@@ -50,6 +50,11 @@ module hg_ingress_port
   // The host sends a 60-byte frame every eight cycles and needs the deeper set.
   localparam int unsigned FRAMES = IS_HOST ? 16 : 8;
   localparam int unsigned FRAME_COUNT_W = $clog2(FRAMES + 1);
+  // Lookup requests wait here for the bank of their arrival cycle, which is
+  // known about ten cycles after the start word. The host needs a third entry
+  // to keep one frame every eight cycles while the arbiter serves other ports.
+  localparam int unsigned REQUESTS = IS_HOST ? 3 : 2;
+  localparam int unsigned REQUEST_COUNT_W = $clog2(REQUESTS + 1);
   localparam int unsigned WORDS_PER_BEAT = HG_BEAT_W / 64;
   localparam int unsigned SLOT_W = $clog2(WORDS_PER_BEAT + 1);
   localparam int unsigned HEADER_WORDS = (HG_HEADER_BYTES + 7) / 8;
@@ -69,8 +74,21 @@ module hg_ingress_port
   typedef struct packed {
     hg_rx_status_e status;
     hg_len_t       length;
-    logic          epoch;
   } frame_info_t;
+
+  typedef struct packed {
+    logic [HG_HEADER_BYTES*8-1:0] header;
+    logic [4:0]                   header_bytes;
+    hg_vid_t                      default_vid;
+  } request_t;
+
+  typedef struct packed {
+    logic running;
+    logic active;
+    logic pending;
+    logic after_pending;
+    logic before_since;
+  } bank_terms_t;
 
   typedef struct packed {
     logic      write;
@@ -80,7 +98,8 @@ module hg_ingress_port
   // resources
   logic          [      OCCUPANCY_W-1:0]       occupancy;
   logic                                        staging_room;
-  logic                                        request_free;
+  logic                                        request_room;
+  logic          [  REQUEST_COUNT_W-1:0]       requests_q;
   logic          [    FRAME_COUNT_W-1:0]       frames_q;
   logic                                        frame_room;
   logic                                        sync_slots_full;
@@ -95,7 +114,6 @@ module hg_ingress_port
   logic          [HG_HEADER_BYTES*8-1:0]       header_q;
   logic                                        header_sent_q;
   hg_len_t                                     length_q;
-  logic                                        epoch_q;
   hg_rx_status_e                               flush_status_q;
 
   // input events
@@ -108,7 +126,6 @@ module hg_ingress_port
   logic                                        word_last;
   logic          [                  3:0]       word_bytes;
   hg_len_t                                     length_next;
-  logic                                        frame_epoch;
   logic          [HG_HEADER_BYTES*8-1:0]       header_next;
   logic                                        push;
   staged_beat_t                                push_beat;
@@ -116,9 +133,10 @@ module hg_ingress_port
   frame_info_t                                 finish_info;
   logic                                        request;
   hg_len_t                                     request_length;
+  request_t                                    request_data;
 
   assign staging_room = 32'(occupancy) < STAGING_BEATS;
-  assign request_free = !lookup_valid_o;
+  assign request_room = 32'(requests_q) < REQUESTS;
   assign frame_room   = 32'(frames_q) < FRAMES;
 
   // A start word is held back while the frame before it is still open (it is
@@ -127,7 +145,7 @@ module hg_ingress_port
   // cycles after a time jump.
   always_comb begin
     in_ready_o = init_done_i && in_active_i && !flush_q && staging_room
-                 && ((in_frame_q && header_sent_q) || request_free);
+                 && ((in_frame_q && header_sent_q) || request_room);
     if (in_valid_i && in_word_i.sof) begin
       if (in_frame_q || !frame_room || sync_slots_full || (!IS_HOST && !rx_obs_i.valid)) begin
         in_ready_o = 1'b0;
@@ -140,25 +158,12 @@ module hg_ingress_port
   assign extend = accept && !in_word_i.sof && in_frame_q;
 
   assign close_needed = in_frame_q && !flush_q && (!in_active_i || (in_valid_i && in_word_i.sof));
-  assign close = close_needed && staging_room && (header_sent_q || request_free);
+  assign close = close_needed && staging_room && (header_sent_q || request_room);
   assign flush = flush_q && staging_room;
 
   assign word_last = in_word_i.eof;
   assign word_bytes = word_last ? 4'(in_word_i.last_bytes) + 4'd1 : 4'd8;
   assign length_next = (start ? '0 : length_q) + hg_len_t'(word_bytes);
-  // Frames take the bank of the cluster cycle in which their first word
-  // arrives here, a few tens of ns after their ingress timestamp.
-  logic cycle_bank_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cycle_bank_q <= 1'b0;
-    end else begin
-      cycle_bank_q <= hg_reconfig_pkg::hg_cycle_bank(epoch_i, timebus_i.cycle_num);
-    end
-  end
-
-  assign frame_epoch = start ? cycle_bank_q : epoch_q;
 
   // header bytes 0 to 21 from the first three words
   always_comb begin
@@ -177,7 +182,7 @@ module hg_ingress_port
     push        = 1'b0;
     push_beat   = '0;
     finish      = 1'b0;
-    finish_info = '{status: in_word_i.status, length: length_next, epoch: frame_epoch};
+    finish_info = '{status: in_word_i.status, length: length_next};
     if (close || flush) begin
       push          = 1'b1;
       push_beat.sof = assembly_sof_q;
@@ -188,11 +193,7 @@ module hg_ingress_port
         end
       end
       finish = 1'b1;
-      finish_info = '{
-          status: close ? HG_RX_TRUNCATED : flush_status_q,
-          length: length_q,
-          epoch: epoch_q
-      };
+      finish_info = '{status: close ? HG_RX_TRUNCATED : flush_status_q, length: length_q};
     end else if (extend && 32'(assembly_count_q) == WORDS_PER_BEAT) begin
       // the full beat leaves now that the frame is known to go on
       push           = 1'b1;
@@ -235,14 +236,12 @@ module hg_ingress_port
       assembly_sof_q   <= 1'b0;
       header_sent_q    <= 1'b0;
       length_q         <= '0;
-      epoch_q          <= 1'b0;
       flush_status_q   <= HG_RX_OK;
     end else begin
       if (start || extend) begin
         in_frame_q <= 1'b1;
         words_q    <= start ? WORD_COUNT_W'(1) : words_q + 1'b1;
         length_q   <= length_next;
-        epoch_q    <= frame_epoch;
         if (request) begin
           header_sent_q <= 1'b1;
         end else if (start) begin
@@ -282,33 +281,13 @@ module hg_ingress_port
     end
   end
 
-  // lookup request register
-  hg_lookup_req_t request_q;
-  logic           request_valid_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      request_valid_q <= 1'b0;
-    end else if (request) begin
-      request_valid_q <= 1'b1;
-    end else if (lookup_ready_i) begin
-      request_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (request) begin
-      request_q.port <= PORT;
-      request_q.header <= close ? header_q : header_next;
-      request_q.header_bytes <= (request_length > hg_len_t'(HG_HEADER_BYTES))
+  // request fields, captured with the header
+  always_comb begin
+    request_data.header = close ? header_q : header_next;
+    request_data.header_bytes = (request_length > hg_len_t'(HG_HEADER_BYTES))
                                 ? 5'(HG_HEADER_BYTES) : 5'(request_length);
-      request_q.default_vid <= default_vid_i;
-      request_q.epoch <= close ? epoch_q : frame_epoch;
-    end
+    request_data.default_vid = default_vid_i;
   end
-
-  assign lookup_valid_o = request_valid_q;
-  assign lookup_req_o   = request_q;
 
   // arrival time of each frame, in start order
   logic        arrival_valid;
@@ -326,6 +305,96 @@ module hg_ingress_port
       .valid_o  (arrival_valid),
       .arrival_o(arrival)
   );
+
+  // bank of the arrival cycle
+  hg_cycle_num_t from_pending;
+  hg_cycle_num_t from_since;
+  logic          bank_valid_q;
+  bank_terms_t   bank_terms_q;
+  logic          bank;
+
+  assign from_pending = arrival.cycle_num - epoch_i.pending_cycle;
+  assign from_since   = arrival.cycle_num - epoch_i.since_cycle;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank_valid_q <= 1'b0;
+    end else begin
+      bank_valid_q <= arrival_valid;
+    end
+  end
+
+  // the two differences fill a cycle, so the choice is made behind them
+  always_ff @(posedge clk_i) begin
+    if (arrival_valid) begin
+      bank_terms_q.running       <= epoch_i.running;
+      bank_terms_q.active        <= epoch_i.active;
+      bank_terms_q.pending       <= epoch_i.pending;
+      bank_terms_q.after_pending <= !from_pending[HG_CYCLE_NUM_W-1];
+      bank_terms_q.before_since  <= from_since[HG_CYCLE_NUM_W-1];
+    end
+  end
+
+  always_comb begin
+    bank = bank_terms_q.active;
+    if (bank_terms_q.running && bank_terms_q.pending && bank_terms_q.after_pending) begin
+      bank = !bank_terms_q.active;
+    end else if (bank_terms_q.running && bank_terms_q.before_since) begin
+      bank = !bank_terms_q.active;
+    end
+  end
+
+  // lookup requests, each sent once the bank of its frame is known
+  request_t request_head;
+  logic     requests_empty;
+  logic     lookup_bank;
+  logic     lookup_banks_empty;
+  logic     lookup_taken;
+
+  hg_ingress_fifo #(
+      .WIDTH($bits(request_t)),
+      .DEPTH(REQUESTS)
+  ) u_requests (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (request),
+      .data_i (request_data),
+      .pop_i  (lookup_taken),
+      .data_o (request_head),
+      .empty_o(requests_empty)
+  );
+
+  hg_ingress_fifo #(
+      .WIDTH(1),
+      .DEPTH(FRAMES)
+  ) u_lookup_banks (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (bank_valid_q),
+      .data_i (bank),
+      .pop_i  (lookup_taken),
+      .data_o (lookup_bank),
+      .empty_o(lookup_banks_empty)
+  );
+
+  assign lookup_valid_o = !requests_empty && !lookup_banks_empty;
+  assign lookup_taken   = lookup_valid_o && lookup_ready_i;
+
+  always_comb begin
+    lookup_req_o.port         = PORT;
+    lookup_req_o.header       = request_head.header;
+    lookup_req_o.header_bytes = request_head.header_bytes;
+    lookup_req_o.default_vid  = request_head.default_vid;
+    lookup_req_o.epoch        = lookup_bank;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      requests_q <= '0;
+    end else begin
+      requests_q <= requests_q + REQUEST_COUNT_W'(request) - REQUEST_COUNT_W'(lookup_taken);
+    end
+  end
 
   // sync frames: field capture, correction edit and end-record fields
   logic                            retire;
@@ -396,8 +465,7 @@ module hg_ingress_port
   beat_plan_t     plan;
   logic           plan_empty;
   logic           plan_pop;
-  // the port was checked on arrival, and the VID and the EtherType flag go no
-  // further (the sync check needs the message type)
+  // the port was checked on arrival, and the VID goes no further
   /* verilator lint_off UNUSEDSIGNAL */
   hg_lookup_rsp_t response;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -479,6 +547,8 @@ module hg_ingress_port
   logic        frame_empty;
   hg_arrival_t frame_arrival;
   logic        arrival_empty;
+  logic        frame_bank;
+  logic        frame_banks_empty;
   hg_chain_t   chain;
   logic        chain_empty;
   logic        record_ready;
@@ -512,6 +582,19 @@ module hg_ingress_port
   );
 
   hg_ingress_fifo #(
+      .WIDTH(1),
+      .DEPTH(FRAMES)
+  ) u_frame_banks (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (bank_valid_q),
+      .data_i (bank),
+      .pop_i  (retire),
+      .data_o (frame_bank),
+      .empty_o(frame_banks_empty)
+  );
+
+  hg_ingress_fifo #(
       .WIDTH($bits(hg_chain_t)),
       .DEPTH(FRAMES)
   ) u_chains (
@@ -533,7 +616,8 @@ module hg_ingress_port
   hg_sync_frame_t                    sync_record;
 
   assign response_write = response.hit && response.rec.valid;
-  assign record_ready   = !frame_empty && !arrival_empty && !response_empty && sync_fields_ready
+  assign record_ready   = !frame_empty && !arrival_empty && !frame_banks_empty && !response_empty
+                          && sync_fields_ready
                           && (!response_write || !chain_empty);
   assign sync_push = sync_frame && frame_info.status == HG_RX_OK && response.hit;
   assign sync_room = 32'(sync_count_q) < SYNC_RECORDS;
@@ -563,7 +647,7 @@ module hg_ingress_port
       record_q.rec     <= response.rec;
       record_q.pcp     <= response.pcp;
       record_q.is_sync <= sync_frame;
-      record_q.epoch   <= frame_info.epoch;
+      record_q.epoch   <= frame_bank;
       record_q.length  <= frame_info.length;
       record_q.chain   <= response_write ? chain : '0;
       record_q.arrival <= frame_arrival;
@@ -615,7 +699,7 @@ module hg_ingress_port
   end
 
   `HG_ASSERT(a_staging_no_overflow, clk_i, rst_ni, push |-> 32'(occupancy) < STAGING_BEATS)
-  `HG_ASSERT(a_one_request_pending, clk_i, rst_ni, request |-> !request_valid_q)
+  `HG_ASSERT(a_request_room, clk_i, rst_ni, request |-> request_room)
   `HG_ASSERT(a_request_stable, clk_i, rst_ni,
              lookup_valid_o && !lookup_ready_i |=> lookup_valid_o && $stable(lookup_req_o))
   `HG_ASSERT(a_beat_stable, clk_i, rst_ni,
@@ -629,8 +713,10 @@ module hg_ingress_port
       lookup_rsp_valid_i |-> !frame_empty || in_frame_q || flush_q || !response_empty || frames_q != '0)
   `HG_ASSERT(a_response_port, clk_i, rst_ni, lookup_rsp_valid_i |-> lookup_rsp_i.port == PORT)
   `HG_ASSERT(a_chain_expected, clk_i, rst_ni, chain_valid_i |-> frames_q != '0)
+  `HG_ASSERT(a_lookup_in_flight, clk_i, rst_ni, lookup_valid_o |-> frames_q != '0)
   `HG_ASSERT(a_frame_length, clk_i, rst_ni, (start || extend) |-> length_next <= MAX_STORED)
   `HG_INVARIANT(a_frames_bounded, clk_i, rst_ni, 32'(frames_q) <= FRAMES)
+  `HG_INVARIANT(a_requests_bounded, clk_i, rst_ni, 32'(requests_q) <= REQUESTS)
   `HG_INVARIANT(a_no_ready_before_init, clk_i, rst_ni, init_done_i || !in_ready_o)
 
 endmodule

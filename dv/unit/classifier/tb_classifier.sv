@@ -31,7 +31,6 @@ module tb_classifier;
     longint      cycle;
     key_t        key;
     logic [2:0]  pcp;
-    bit          is_sync;
     bit          short_header;
     bit          epoch;
   } expect_t;
@@ -135,24 +134,19 @@ module tb_classifier;
 
   // header parse as the frame format defines it
   function automatic void model_parse(header_t header, int unsigned count, logic [11:0] default_vid,
-                                      output key_t key, output logic [2:0] pcp, output bit is_sync,
+                                      output key_t key, output logic [2:0] pcp,
                                       output bit short_header);
     logic [15:0] tpid;
     logic [11:0] vid;
     logic [47:0] mac;
-    int unsigned offset;
     for (int index = 0; index < 6; index++) mac[8*index+:8] = header[index];
     vid    = default_vid;
     pcp    = 3'd0;
-    offset = 12;
     tpid   = {header[12], header[13]};
     if (count >= 16 && (tpid == 16'h8100 || tpid == 16'h88A8)) begin
       pcp = header[14][7:5];
       if ({header[14][3:0], header[15]} != 12'd0) vid = {header[14][3:0], header[15]};
-      offset = 16;
-      if (count >= 20 && {header[16], header[17]} == 16'h8100) offset = 20;
     end
-    is_sync = count >= offset + 2 && {header[offset], header[offset+1]} == 16'h88B5;
     short_header = count < 6;
     key = make_key(mac, vid);
   endfunction
@@ -255,7 +249,7 @@ module tb_classifier;
     for (int index = 0; index < HEADER_BYTES; index++)
       header[index] = lookup_req[port].header[8*index+:8];
     model_parse(header, lookup_req[port].header_bytes, lookup_req[port].default_vid, item.key,
-                item.pcp, item.is_sync, item.short_header);
+                item.pcp, item.short_header);
     item.port  = port;
     item.cycle = cycle;
     item.epoch = lookup_req[port].epoch;
@@ -280,10 +274,7 @@ module tb_classifier;
     check(port == item.port && lookup_rsp.port == hg_port_t'(item.port),
           "response port in request order");
     check(cycle == item.cycle + LATENCY, $sformatf("response latency %0d", cycle - item.cycle));
-    check(
-        lookup_rsp.vid == item.key[11:0] && lookup_rsp.pcp == item.pcp
-          && lookup_rsp.is_sync == item.is_sync,
-        "parsed vid, pcp and sync flag");
+    check(lookup_rsp.vid == item.key[11:0] && lookup_rsp.pcp == item.pcp, "parsed vid and pcp");
     present   = !item.short_header && model_table.exists(item.key);
     ambiguous = !item.short_header && key_busy(item.key, item.cycle, cycle);
     if (lookup_rsp.hit) lookups_hit++;
