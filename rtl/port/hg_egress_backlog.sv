@@ -20,9 +20,11 @@ module hg_egress_backlog
 
     input hg_egress_ctx_t out_ctx_i,
     input logic           out_launch_i,
+    input hg_count_t      out_launch_count_i,
     input hg_len_t        out_length_i,
     input logic           first_load_i,
     input logic           frame_event_i,
+    input hg_count_t      now_count_i,
 
     input logic    tx_live_i,
     input logic    tx_push_i,
@@ -42,19 +44,20 @@ module hg_egress_backlog
   // Backlog, in bytes still to leave the port ahead of a new frame, counted
   // from accept until the transmitter can start a frame. A MAC frame costs
   // its preamble, FCS and largest gap on top of its length.
-  logic [HG_EGRESS_FRAMES-1:0] counted_q;
-  logic                        tx_counted_q;
-  logic                        tx_launch_q;
-  logic [                 4:0] push_words_q;
-  logic                        handoff;
-  logic                        push_sub_valid;
-  logic                        end_sub_valid;
-  logic [       BACKLOG_W-1:0] accept_bytes;
-  logic [       BACKLOG_W-1:0] push_bytes;
-  logic [       BACKLOG_W-1:0] end_bytes;
-  logic [       BACKLOG_W-1:0] held_q;
-  logic [       BACKLOG_W-1:0] backlog_q;
-  logic [       BACKLOG_W-1:0] wire_ahead;
+  logic      [HG_EGRESS_FRAMES-1:0] counted_q;
+  logic                             tx_counted_q;
+  logic                             tx_launch_q;
+  hg_count_t                        tx_launch_count_q;
+  logic      [                 4:0] push_words_q;
+  logic                             handoff;
+  logic                             push_sub_valid;
+  logic                             end_sub_valid;
+  logic      [       BACKLOG_W-1:0] accept_bytes;
+  logic      [       BACKLOG_W-1:0] push_bytes;
+  logic      [       BACKLOG_W-1:0] end_bytes;
+  logic      [       BACKLOG_W-1:0] held_q;
+  logic      [       BACKLOG_W-1:0] backlog_q;
+  logic      [       BACKLOG_W-1:0] wire_ahead;
 
   function automatic logic [BACKLOG_W-1:0] frame_bytes(hg_len_t length);
     return BACKLOG_W'(length) + BACKLOG_W'(FRAME_OVERHEAD);
@@ -66,6 +69,10 @@ module hg_egress_backlog
   assign accept_bytes = accept_i && accept_counted_i ? frame_bytes(accept_length_i) : '0;
   assign push_bytes = push_sub_valid ? frame_bytes(tx_length_i) : '0;
   assign end_bytes = end_sub_valid ? frame_bytes(out_length_i) : '0;
+
+  always_ff @(posedge clk_i) begin
+    if (first_load_i) tx_launch_count_q <= out_launch_count_i;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -103,21 +110,23 @@ module hg_egress_backlog
     logic unused_wire;
 
     assign wire_ahead  = '0;
-    assign unused_wire = tx_launch_q ^ tx_ended_i;
+    assign unused_wire = tx_launch_q ^ tx_ended_i ^ (^tx_launch_count_q) ^ (^now_count_i);
   end else begin : g_wire
     hg_egress_wire #(
         .SLOTS    (2 * OUTSTANDING),
         .BACKLOG_W(BACKLOG_W),
         .OVERHEAD (FRAME_OVERHEAD)
     ) u_wire (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .live_i   (tx_live_i),
-        .handoff_i(handoff),
-        .length_i (tx_length_i),
-        .launch_i (tx_launch_q),
-        .sent_i   (tx_ended_i),
-        .ahead_o  (wire_ahead)
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .live_i        (tx_live_i),
+        .handoff_i     (handoff),
+        .length_i      (tx_length_i),
+        .launch_i      (tx_launch_q),
+        .launch_count_i(tx_launch_count_q),
+        .now_count_i   (now_count_i),
+        .sent_i        (tx_ended_i),
+        .ahead_o       (wire_ahead)
     );
   end
 

@@ -11,11 +11,13 @@ module hg_egress_wire
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    input logic    live_i,
-    input logic    handoff_i,
-    input hg_len_t length_i,
-    input logic    launch_i,
-    input logic    sent_i,
+    input logic      live_i,
+    input logic      handoff_i,
+    input hg_len_t   length_i,
+    input logic      launch_i,
+    input hg_count_t launch_count_i,
+    input hg_count_t now_count_i,
+    input logic      sent_i,
 
     output logic [BACKLOG_W-1:0] ahead_o
 );
@@ -25,8 +27,9 @@ module hg_egress_wire
   // Frames handed to the transmitter stay listed until it reports them sent.
   // The oldest one is counted down at the wire rate once it has surely
   // started, GAP_CYCLES after the report of the frame before it and
-  // START_CYCLES after its own handoff. A launch-tagged frame is not counted
-  // down, as its start is not known here.
+  // START_CYCLES after its own handoff. A launch-tagged frame also waits
+  // until the observed transmit count, which lags the true one, reaches its
+  // launch count.
   localparam int unsigned PTR_W = $clog2(SLOTS);
   localparam int unsigned STAMP_W = 6;
   localparam int unsigned FRACTION_W = 6;
@@ -41,6 +44,7 @@ module hg_egress_wire
   typedef struct packed {
     hg_len_t            length;
     logic               launch;
+    hg_count_t          launch_count;
     logic [STAMP_W-1:0] stamp;
   } hg_egress_wire_t;
 
@@ -61,6 +65,9 @@ module hg_egress_wire
   logic [PROGRESS_W-1:0] progress_q;
   logic [PROGRESS_W-1:0] progress_next;
   logic [PROGRESS_W-1:0] progress_limit;
+  hg_count_t launch_diff;
+  logic launch_pending;
+  logic launch_reached_q;
   logic running;
 
   assign empty = write_q == read_q;
@@ -72,25 +79,33 @@ module hg_egress_wire
   assign head_age = cycle_q - head.stamp;
   assign progress_limit = {BACKLOG_W'(head.length) + BACKLOG_W'(OVERHEAD), FRACTION_W'(0)};
   assign progress_next = progress_q + WIRE_STEP;
-  assign running = !empty && !head_new_q && head_wait_q == '0 && !head.launch
+  assign launch_diff = now_count_i - head.launch_count;
+  assign launch_pending = head.launch && launch_diff[HG_COUNT_W-1];
+  assign running = !empty && !head_new_q && head_wait_q == '0 && launch_reached_q
                 && progress_q != progress_limit;
   assign ahead_o = total_q - progress_q[PROGRESS_W-1:FRACTION_W];
 
   always_ff @(posedge clk_i) begin
     if (handoff_i) begin
-      slot_q[write_q[PTR_W-1:0]] <= '{length: length_i, launch: launch_i, stamp: cycle_q};
+      slot_q[write_q[PTR_W-1:0]] <= '{
+          length: length_i,
+          launch: launch_i,
+          launch_count: launch_count_i,
+          stamp: cycle_q
+      };
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      write_q     <= '0;
-      read_q      <= '0;
-      total_q     <= '0;
-      cycle_q     <= '0;
-      head_new_q  <= 1'b0;
-      head_wait_q <= '0;
-      progress_q  <= '0;
+      write_q          <= '0;
+      read_q           <= '0;
+      total_q          <= '0;
+      cycle_q          <= '0;
+      head_new_q       <= 1'b0;
+      head_wait_q      <= '0;
+      launch_reached_q <= 1'b0;
+      progress_q       <= '0;
     end else begin
       cycle_q <= cycle_q + 1'b1;
 
@@ -116,6 +131,10 @@ module hg_egress_wire
         head_wait_q <= head_wait_q - 1'b1;
       end
 
+      // A new head blocks the count for at least two cycles, which covers
+      // the register stage of its launch compare.
+      launch_reached_q <= !launch_pending;
+
       if (!live_i || pop) begin
         progress_q <= '0;
       end else if (running) begin
@@ -126,6 +145,7 @@ module hg_egress_wire
 
   `HG_INVARIANT(a_room, clk_i, rst_ni, !(handoff_i && full))
   `HG_INVARIANT(a_report_listed, clk_i, rst_ni, !(sent_i && live_i && empty))
+  `HG_ASSERT(a_launch_reached, clk_i, rst_ni, running |-> !$past(launch_pending))
   `HG_INVARIANT(a_progress_bound, clk_i, rst_ni, empty || progress_q <= progress_limit)
   `HG_INVARIANT(a_ahead_positive, clk_i, rst_ni,
                 32'(total_q) >= 32'(progress_q[PROGRESS_W-1:FRACTION_W]))
