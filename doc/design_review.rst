@@ -29,7 +29,9 @@ and medium for a budget or a target that could not be met as planned.
        largest gap and now plus the fetch latency. The fetch latency is
        bounded because every shared RAM port is arbitrated round-robin.
      - Dispatcher assertion ``a_start_after_lead``, egress assertion
-       ``a_fetch_latency``. TT guard test and overlap proof: not built yet.
+       ``a_fetch_latency``, top-level tests ``tt_guard`` and ``tt_accuracy``
+       (TT start error and no lower-class frame inside any entry's guard).
+       Overlap proof: not built yet.
    * - DR-02
      - A TT window closing after its dispatch offset let a frame miss its
        slot and leave one cycle late.
@@ -37,8 +39,9 @@ and medium for a budget or a target that could not be met as planned.
      - The validator requires the entry outside the window plus frame time,
        admission latency and lead. Each frame carries a target cycle, and
        older frames are dropped as late.
-     - Slot pipeline (target cycle and late flag) built. Validator test: not
-       built yet.
+     - Top-level test ``tt_window_wrap`` (entries inside and at the end of
+       their window's interval refused, wrapped intervals, each frame of a
+       window that wraps sent in the cycle after its arrival).
    * - DR-03
      - A splice onto a free list with a pop in flight put the popped cell
        back on the list and leaked the spliced chain.
@@ -58,27 +61,35 @@ and medium for a budget or a target that could not be met as planned.
        frame had no launch tag and the guard after a TT frame was undefined.
      - high
      - Queue links and slot entries carry length and sync flag.
-     - Queue heads and slot entries carry both. Top-level sync residence
-       test: not built yet.
+     - Queue heads and slot entries carry both. Top-level test
+       ``sync_residence`` (sync frames in RC0, RC1 and BE queues under load,
+       correction against the residence time). The TT half is in
+       ``tt_guard`` (a TT stream of sync frames, two TT entries back to back
+       with BE queued behind them).
    * - DR-06
      - A commit refused for loss of sync after its commit point left ports
        on different tables.
      - high
      - The commit point is the point of no return.
-     - Not built yet (reconfiguration).
+     - Top-level test ``reconfig_corners`` (loss of sync 500 ns before the
+       commit point refused, 500 ns after it activated on every port).
    * - DR-07
      - The validator did not check the old table's last entry against the
        new table's first entry across the activation boundary.
      - high
      - The validator checks that pair.
-     - Not built yet (reconfiguration).
+     - Top-level test ``reconfig_refusals`` (the pair refused 1 ns short of
+       the spacing and taken at it), ``reconfig_corners`` (a 1,500-byte frame
+       on the wire across the boundary, the next entry at the limit) and
+       ``reconfig_target``.
    * - DR-08
      - A time step while sync frames were queued added the step to their
        residence time.
      - high
      - Residence time uses continuous time.
-     - Continuous time is kept by the time base. Sync correction test: not
-       built yet.
+     - Top-level test ``sync_residence`` (sync frames queued behind a
+       9,212-byte frame while the time is set forward and back, correction
+       checked).
    * - DR-09
      - Resetting one side of a gray-pointer FIFO let the other side read
        stale words and close a cut frame as good.
@@ -98,8 +109,9 @@ and medium for a budget or a target that could not be met as planned.
        check.
      - high
      - Sync frames are tagged at their projected start.
-     - Dispatcher assertion ``a_launch_sync_only`` and the projection. TT
-       guard test: not built yet.
+     - Dispatcher assertion ``a_launch_sync_only`` and the projection.
+       Top-level test ``tt_guard`` (minimum-size sync frames of every lower
+       class swept across the guard of each entry, residence time checked).
    * - DR-12
      - The descriptor RAM was read three times per frame, the reference
        counts had two writers, and slot RAMs needed two reads and writes per
@@ -145,7 +157,9 @@ and medium for a budget or a target that could not be met as planned.
      - The validator must refuse a set in which the last old-epoch frame of
        a stream present in both banks has no entry of its own after
        activation.
-     - Not built yet (reconfiguration). Rule in the test plan.
+     - Top-level test ``reconfig_refusals`` (the transition refused, and
+       taken when the new entry also serves the previous cycle), and
+       ``reconfig_target`` (windows moved across the cycle).
    * - R2-3
      - The RC policer dropped every frame of a stream that had been idle for
        more than 2.1 s, because the wrapping compare misread the gap.
@@ -160,18 +174,22 @@ and medium for a budget or a target that could not be met as planned.
      - high
      - The validator records each port's largest usable gap per bank, and
        the dispatcher drops and counts a head frame that cannot fit in it.
-     - Not built yet (TT dispatch). Rule in the test plan.
+     - Top-level test ``tt_gap_drop`` (1,000 entries 1 us apart, 1,518-byte
+       BE heads among frames that fit, two other ports at line rate).
    * - R2-5
      - A faulty sync master sending several frames per integration cycle
        defeated the fault-tolerant average.
      - high
      - One reading per master per integration cycle, only from the port and
        stream configured for that master.
-     - Not built yet (synchronization). Rule in the test plan.
+     - Top-level test ``sync_faulty`` (two readings per cycle from one
+       master, identifiers borrowed from another port and stream, each
+       counted, target held).
    * - R2-6
      - The guard check left out the gap before the TT frame, which could then
        start more than 6.4 ns late.
      - high
      - A lower-class frame is committed only if its projected start, wire
        time, largest gap and launch error end by the next entry.
-     - Not built yet (TT dispatch). Rule in the test plan.
+     - Top-level test ``tt_guard`` (64-byte sync frames of every lower class
+       swept across each entry's guard in 3.1 ns steps).

@@ -91,8 +91,9 @@ The first byte of a frame on the wire is lane 0 of the word that follows the
 start character when the start is on lane 0, and lane 4 of the word after the
 start word when the start is on lane 4. On the AXI4-Stream ports byte n of
 ``tdata`` is bits 8n+7:8n and the first byte of a frame is byte 0 of its first
-beat. ``tkeep`` must be contiguous from byte 0, and only the last beat of a
-frame may have bytes missing.
+beat. ``tkeep`` is contiguous from byte 0, and only the last beat of a frame
+may have bytes missing. The host input drops a frame that breaks this rule
+(see Host ports).
 
 Frames on the host ports carry no FCS. Frames on the XGMII carry a preamble,
 SFD and FCS. Inside the switch a frame is stored without its FCS. Every length
@@ -173,8 +174,9 @@ number of bytes received less four.
 A frame with any receive error is dropped by admission and counted under the
 reason that matches its status.
 
-Every received frame is stamped with the time of the receive clock cycle that
-carried its start character, plus 3.2 ns when the start was on lane 4. The
+Every received frame is stamped with the time of the receive clock edge at
+which the receiver samples the word that carries its start character, plus
+3.2 ns when the start was on lane 4. The
 stamp is converted to synchronized time. The converted arrival time is within
 5.2 ns of the true time of the start character, with receive clocks up to
 200 ppm away from the core clock. The last arrival time of each port can be
@@ -190,9 +192,14 @@ the average gap is 12 bytes. A frame that ends with an error (an uncorrectable
 buffer error, or a reset) has an error character (0xFE, control) in place of
 its remaining bytes, FCS and terminate, followed by idle.
 
-Frames with a launch time (sync frames, and TT frames when time-triggered
-dispatch is configured) are held until the transmit cycle and lane of their
-launch time. A frame whose launch time has already passed when the
+When the transmit FIFO runs dry inside a frame, the transmitter puts the error
+character directly after the last byte it sent, followed by idle, and discards
+the rest of the frame as it arrives. The frame is counted as ``UNDERRUN``.
+
+Frames with a launch time are held until the transmit cycle and lane of
+their launch time. TT frames, sync frames of every class and the first RC or
+BE frame after an entry that sent nothing carry one (see Time-triggered
+dispatch). A frame whose launch time has already passed when the
 transmitter could start it is sent at once and counted as ``LATE_LAUNCH``.
 
 The fetch latency is at most 160 ns. It is measured from the core cycle in
@@ -208,6 +215,16 @@ bad. It is then dropped and counted as ``CODE``. Other ``tuser`` bits are
 ignored. ``tready`` is low while the core is in reset or initializing and may
 be low at any time for back-pressure. The host input sustains one beat per
 core cycle with 60-byte frames.
+
+A beat has a ``tkeep`` error when it is not the last beat and ``tkeep`` is not
+0xFF, or when it is the last beat and ``tkeep`` is zero or not of the form
+2^n - 1. A frame with a ``tkeep`` error in any beat is dropped and counted as
+``CODE``, and none of its bytes is forwarded. A beat with a ``tkeep`` error
+counts as eight bytes, so the counted length is eight bytes for every beat but
+the last, plus the bytes of the last beat (eight when it has the error), padded
+to 60 bytes and cut at 9,212 bytes like any other host frame. A frame cut at 9,212 bytes is counted
+as ``CODE`` when a beat up to the cut has a ``tkeep`` error, and as
+``OVERSIZE`` otherwise. The beats after the cut are ignored.
 
 The host output delivers frames without FCS. ``tuser[11:0]`` holds the stream
 number and ``tuser[15:12]`` the ingress port (8 for the host), constant for the
@@ -423,9 +440,11 @@ or discarded. After any period of exhaustion, when the congestion ends, every
 cell that is not lost returns, and forwarding continues at full rate.
 
 The buffer data and the cell links are protected by SECDED. A single-bit error
-is corrected and logged. A double-bit error in data ends every copy that reads
-the affected beat with an error character, counted as ``ECC_ABORT``, and the
-frame's cells are still freed. A double-bit error in one copy of a cell link
+is corrected and logged. A corrected cell link is written back to both copies
+before the read that found it is answered, so it is logged once and a later
+single-bit error in the same word is corrected again. A double-bit error in
+data ends every copy that reads the affected beat with an error character,
+counted as ``ECC_ABORT``, and the frame's cells are still freed. A double-bit error in one copy of a cell link
 is repaired from the other copy. When both copies fail, the cells behind the
 broken link are lost until the next core reset, and the lost-cell count shows
 them.
@@ -452,7 +471,8 @@ A frame is chosen when its egress port can take it, and an egress port takes
 a new frame only while at most 248 byte times of earlier frames remain to be
 sent (512 bytes on the host port). A frame of a higher class that arrives
 while a port is busy therefore waits at most for those bytes and its own fetch
-latency.
+latency. A frame held for its launch time counts with all its bytes until that
+time and leaves at line rate from then on.
 
 When a frame's record sets ``pcp_rewrite`` and the frame carries an outer tag,
 the PCP field of that tag (bits 7:5 of byte 14) is replaced on egress. Nothing
@@ -496,8 +516,16 @@ are not included in the lost-cell count.
      - A TT frame was discarded because its stream no longer routes to the
        port.
    * - 7
-     - ``OVERSIZE_DROP``
-     - Reserved.
+     - ``GAP_DROP``
+     - A lower-class head frame was discarded because it fits no usable gap.
+   * - 8
+     - ``TT_EMPTY``
+     - A TT entry was handled and sent no frame (zero bytes).
+   * - 9
+     - ``UNDERRUN``
+     - A frame was ended with an error character because the transmit FIFO
+       ran dry. Such a frame is never counted as ``SENT``. Its stored length
+       is counted as bytes.
 
 Time
 ----
@@ -508,6 +536,10 @@ value 0x1_BD37_A6F5 matches a 575 MHz core clock. It can be read atomically and
 set through the register map. The cluster cycle length (up to 10^9 ns, reset
 value 1,000,000 ns) divides time into cluster cycles, and cycle n starts at n
 times the length.
+
+.. include:: schedule.rst
+
+.. include:: sync.rst
 
 Registers
 ---------

@@ -777,7 +777,7 @@ clear of the same bit fall in the same cycle the bit stays set.
      - An armed error injection has been done.
    * - 13
      - ``VALIDATE_DONE``
-     - A validation of the shadow bank has finished, with any result.
+     - A validation has finished, with any result.
    * - 14
      - ``COMMIT_ACTIVATED``
      - A commit has been activated at its boundary.

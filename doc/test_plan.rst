@@ -31,7 +31,8 @@ the run.
        with back-pressure. Frames built by scapy and decoded by tshark.
    * - ``registers``
      - Register reset values, AXI4-Lite write orders, SLVERR, table commands,
-       both stream-table banks and the bank lock, time set and read.
+       both stream-table banks, a start on a validated bank and the lock of
+       the active bank, time set and read.
    * - ``throughput_random``, ``throughput_mix``
      - Full load on all eight ports in port permutations, random 64 to
        1,518-byte frames and a 64 and 9,216-byte mix, receive clocks up to
@@ -70,9 +71,123 @@ the run.
      - BE token buckets.
    * - ``mac_errors``
      - Each receive error alone on each port.
+   * - ``tx_underrun``
+     - The buffer reads of one port withheld for 3 us while a 1,500-byte frame
+       is on its wire, so its transmit FIFO runs dry. The frame ends with an
+       error character and counts as ``UNDERRUN`` and not as ``SENT``, and
+       the frames after it leave whole.
    * - ``timestamps``
      - Arrival times against the start-character times with links drifting
        by ppm and the core clock offset.
+   * - ``tt_accuracy``
+     - Every TT start character against its entry time from the model, within
+       6.4 ns, with BE at line rate into all eight ports, the core clock
+       100 ppm slow, five entries per port in a 20 us cycle (one before its
+       window, one multicast stream on four ports), 3,000 TT frames. Worst
+       early and late error per port, guard of every entry.
+   * - ``tt_guard``
+     - RC0, RC1, BE5 and BE0 frames of 64, 1,518 and 9,216 bytes offered at
+       sweeping times ahead of entries behind a jumbo backlog, two TT entries
+       back to back, a TT stream of sync frames, and 64-byte sync frames of
+       every lower class swept across the guard of each entry in 3.1 ns
+       steps. No TT start late, no lower-class frame inside an entry's guard,
+       sync residence time against the wire.
+   * - ``tt_gap_drop``
+     - A table of 1,000 entries 1 us apart, 1,518-byte BE heads dropped as
+       ``GAP_DROP`` among frames that fit, two other ports at line rate
+       without loss, every empty entry counted.
+   * - ``tt_late_full_empty``
+     - ``TT_LATE``, ``TT_EMPTY``, ``TT_SLOT_FULL``, ``TT_WINDOW`` and
+       ``TT_LENGTH``, a multicast stream deleted while stopped with both
+       slots full (``SCRUBBED`` within one sweep, free cells back to their
+       idle value), a frame left in its slot across a start (late), and
+       synchronization turned on without masters while the schedule runs
+       (a slotted frame still sent, entries counted, ``TT_UNSYNC``).
+   * - ``tt_window_wrap``
+     - Validator results for an entry inside its window, at the end of its
+       interval and in a wrapped interval, ``next_cycle`` and
+       ``LARGEST_GAP`` read back, and frames of a window that wraps the
+       cycle end (a jumbo frame ending in the next cycle) sent in the cycle
+       after their arrival.
+   * - ``reconfig_target``
+     - Twenty commits among three schedules (maintenance, flight, degraded) in
+       a 25 us cycle with BE at line rate into all eight ports. Six TT streams
+       are in every schedule, with windows and entries moved across the cycle,
+       one stream sent in the cycle after its window throughout and one whose
+       port mask changes. Two streams sent in the cycle after their window
+       rewrite the outer PCP differently in each schedule, so a frame that
+       waits across an activation must leave with the PCP of its own epoch.
+       Four more are added and removed, one of them removed while a frame waits
+       for the next cycle. Every TT start is checked against the entry of the
+       bank of its cycle, every frame of a stream in all schedules must leave
+       exactly once, and every counter, ``ACTIVATED_CYCLE`` and
+       ``COMMIT_ACTIVATED`` are checked against the model. Reports commits,
+       frames sent, lost, unexpected and outside their entry time.
+   * - ``reconfig_corners``
+     - A 1,500-byte TT frame on the wire across the activation boundary,
+       followed by the new bank's first entry at the spacing limit, with the
+       same pair inside one table and an entry handled before the start of its
+       cycle in both banks for comparison. A stream deleted by the commit while
+       two of its frames wait in each of its slots (``SCRUBBED`` within 120 us,
+       free cells back to idle). A ``TIME_SET`` requested between the commit
+       point and the boundary, which must take effect only after the flip. Loss
+       of sync (``CONTROL`` ``SYNC_ENABLE`` set with no master) 500 ns before
+       the commit point, refused as ``SYNC_LOST``, and 500 ns after it,
+       activated. BE at line rate throughout, every frame and counter against
+       the model.
+   * - ``reconfig_refusals``
+     - Every commit refusal (``NOT_STARTED``, ``BUSY``, ``NOT_VALIDATED``,
+       ``SHORT_CYCLE`` at 4,159 ns and not at 4,160 ns, ``STEPPED`` at once
+       and while armed, ``UNSYNC``, ``LATE`` for the current, a past and the
+       next cycle inside the margin, ``SYNC_LOST``), ``ABORT`` while armed,
+       while pending and with nothing armed, and a stop while armed. Each
+       validator rule failing alone with its port and index, the limits of
+       ``SPACING`` and ``INTERVAL`` (also wrapped) on both sides, the first
+       of two faults, ``INTERRUPTED``, the ``BOUNDARY`` pair 1 ns short and
+       at the limit, and the ``TRANSITION`` case, all against the validator
+       model. The validated state cleared by each kind of bank write, a
+       cycle length change and a start, the write locks while running,
+       armed and retiring, a start on a bank never validated, and the
+       ``SCHED_STATUS`` fields throughout.
+   * - ``host_tkeep``
+     - Host input frames with a hole in ``tkeep``, an empty last beat, a
+       partial beat before the last or a last beat not starting at byte 0,
+       each between good frames, with and without gaps. Every broken frame is
+       counted as ``CODE`` on port 8 and every good frame is forwarded.
+   * - ``reset_tx_last_beat``
+     - Transmit-domain resets timed to the word before, at and after the
+       terminate of one port's frame while the other ports' frames are cut
+       up to 137 words before their end, and frames dispatched during the
+       reset. Every copy ends with an error character, is never started or
+       is complete, and the counters agree (``RESET_DROP`` or ``SENT``).
+       Later frames are forwarded and the free and lost cell counts return
+       to their idle values.
+   * - ``sync_target``
+     - Four sync masters drifting by up to 100 ppm and re-aligned every
+       integration cycle, a fifth sending arbitrary times and wrong cycle
+       numbers, links of 0.5 to 2 us with an upstream correction, the core
+       clock 95 ppm slow, 110 cycles of 50 us. From the tenth cycle on the
+       switch time stays within 20 ns of the correct masters' midpoint.
+       Every reading, average, rate, state and counter against the model.
+   * - ``sync_faulty``
+     - A master sending two readings per cycle inside the acceptance window,
+       another master's identifier from a foreign port and from a foreign
+       stream, and malformed frames. Each is counted under its reason and
+       the target holds from the tenth cycle on.
+   * - ``sync_coldstart``
+     - One and two masters at the reset ``MIN_MASTERS`` (no coldstart),
+       coldstart with three, two more joining, loss of sync as three drop out,
+       recovery from ``LOST`` with four, two cycles with synchronization
+       switched off while five masters send, coldstart with five, and
+       coldstart with one at ``MIN_MASTERS`` 1. Register reset values, every
+       state change and its interrupt, the ``GOOD`` and ``BAD`` counts, the
+       short closes and every counter.
+   * - ``sync_residence``
+     - Sync frames in RC0, RC1, BE3 and BE0, untagged and with one or two
+       tags, unicast and multicast, under line-rate BE load, and sync frames
+       queued behind a 9,212-byte frame while the time is set forward by 1 s
+       and back by 3 ms. The forwarded correction equals the received one
+       plus the residence time within 6.4 ns.
 
 Unit testbenches and proofs
 ---------------------------
@@ -86,9 +201,10 @@ Unit testbenches and proofs
    * - ``dv/unit/buffer``
      - Allocation, free and release in the same cycles at low free counts,
        exhaustion and refill of every free list, single and double-bit errors
-       in each link copy and in data with cell counts afterwards, same-cycle
-       descriptor write, read and release of one handle, random traffic from
-       nine ports.
+       in each link copy and in data with cell counts afterwards, write-back
+       of a corrected link (one report, the word clean on the next read, a
+       second flip in the same word corrected again), same-cycle descriptor
+       write, read and release of one handle, random traffic from nine ports.
    * - ``dv/unit/classifier``
      - A walk forced to revisit a bucket, a full-table insertion refused with
        the table unchanged, lookups at one per cycle against a model while
@@ -102,6 +218,25 @@ Unit testbenches and proofs
        including a pop and a splice on one list in adjacent cycles (bounded).
    * - ``formal/classifier``
      - A cuckoo move never hides a present key, at 8 entries.
+   * - ``formal/dispatch/hg_overlap.sby``
+     - One port's dispatcher at 8 table entries, with free time, queue
+       heads, slot answers and egress readiness. Every lower-class frame
+       committed while the schedule runs ends, with its wire time, the
+       largest gap and the launch error, by the time of the next unresolved
+       entry, and a sent TT frame resolves its entry at the entry time
+       (bounded, depth 28). The task ``invariants`` checks the dispatcher's
+       own invariants with schedule stops allowed (bounded, depth 20).
+   * - ``formal/dispatch/hg_slot_outcome.sby``
+     - Slot pipeline and slot service with two streams. A watched frame
+       leaves its slot only as sent by an entry of its admission cycle, as
+       ``TT_LATE`` for a later entry, or as ``SCRUBBED``, and an entry of a
+       later cycle that finds it does not end before it is discarded
+       (bounded, depth 16).
+   * - ``dv/tb/hg_tb_guard_check.sv``, ``dv/tb/hg_tb_slot_check.sv``
+     - The same properties as concurrent assertions, bound into every
+       dispatcher and into the top level of every top-level test. The slot
+       check keeps a reference of each port's slots and also checks every
+       slot answer and every TT fetch against it.
 
 Mutants
 -------
@@ -112,53 +247,71 @@ the test expected to catch it. ``make mutants`` applies each fault to a copy of
 the tree and runs that test. A mutant that the test does not catch needs a new
 test or a proof that it is equivalent.
 
-Cases for parts not built yet
------------------------------
+Coverage
+--------
 
-Time-triggered dispatch, synchronization and reconfiguration are not built.
-The rules below are part of their specification, and each becomes a test when
-the part is built.
+``make coverage`` builds the top-level testbench a second time with
+Verilator's line, branch and user coverage and runs every top-level test
+with it. The unit testbenches are built the same way and each of their
+configurations is run. Four runs go at a time, and ``verilator_coverage``
+merges their data.
+Only files under ``rtl/`` are counted. A line is covered when a statement
+block or ``case`` item that contains it has run. Both arms of every ``if``
+and every conditional operator are branches, each counted once. The target
+fails when lines or branches are below 90% in total, when a cover point
+below is missed, or when a run ends without writing its coverage data. A
+test that fails its checks still contributes its coverage and is reported
+by name. Assertion failures do not stop a coverage run, so a test with one
+is also reported as failed.
+
+Code is excluded only by a line of ``dv/coverage_exclusions.tsv``, which
+names the files, the scope and the reason. A scope is the whole file, the
+code inside one preprocessor condition, one function, every function that
+returns from inside an ``if`` or ``case`` (Verilator 5.052 counts none of
+their branches), or the lines matching a pattern. The per-folder figures
+are printed, and ``build/coverage/uncovered.txt`` lists every line that is
+not covered.
+
+Cover points
+------------
+
+A cover point is either an ``HG_COVER`` property in the RTL, named by its
+module and label, or a covergroup of the testbench module ``hg_tb_cover``,
+which is bound into ``hg_top`` in the coverage build only. A covergroup is
+named by group and coverpoint, and each of its bins must be hit.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 84
+   :widths: 34 66
 
-   * - Case
-     - Rule and test
-   * - Guard band
-     - A lower-class frame is committed only if its projected start, its wire
-       time, the largest interframe gap and the launch error together end no
-       later than the next TT entry. Test: BE frames of every length offered
-       just before TT entries, TT start error measured, and the proof that no
-       lower-class frame overlaps a TT slot.
-   * - Unusable gaps
-     - The validator records each port's largest usable gap per bank, and a
-       dispatcher drops and counts an RC or BE head frame that cannot fit in
-       it, including frames queued before an epoch change. Test: a 1,518-byte
-       BE frame at the head of a queue on a port whose TT entries are 1 us
-       apart.
-   * - Target cycles across a commit
-     - The validator refuses a schedule in which the last old-epoch frame of a
-       stream present in both banks shares its first reachable entry after
-       activation with a new-epoch frame. Test: the window and entry moved
-       from 800 us and 100 us to 200 us and 500 us in a 1 ms cycle.
-   * - Window against entry
-     - The validator refuses an entry that lies inside its stream's window
-       plus maximum frame time, admission latency and dispatch lead. Test: a
-       window closing just after its entry, and an entry before the window
-       (wrap case), checking each frame's target cycle.
-   * - Activation boundary
-     - The validator checks the active bank's last entry against the shadow
-       bank's first entry across the boundary, and a commit cannot be
-       refused after its commit point. Tests: a long last frame before the
-       boundary, a sync master lost before and after the commit point, and 20
-       commits under full load.
-   * - One reading per master
-     - The sync unit accepts at most one reading per master and integration
-       cycle, only from the port and stream configured for that master, and
-       counts the others. Test: a faulty master sending two frames per cycle,
-       also under another master's identifier.
-   * - Residence time
-     - Sync frames carry a launch tag at their projected start, and residence
-       time uses continuous time. Test: sync frames queued behind a jumbo
-       frame while the time base steps, checking the forwarded correction.
+   * - Cover point
+     - Hit when
+   * - ``ingress.reason``
+     - Every ingress counter reason is counted at least once, one bin per
+       reason from ``FORWARDED`` to ``RX_DROPPED``, the last from the MACs'
+       receive FIFO drops.
+   * - ``egress.kind``
+     - Every egress counter kind is counted at least once, one bin per kind
+       from ``SENT`` to ``UNDERRUN``, from the egress ports, the dispatchers
+       and the queue manager's discards.
+   * - ``schedule``
+     - A validation ends, a commit is activated, a commit is refused, a
+       commit is pending past its commit point, and the active bank flips
+       while the schedule runs.
+   * - ``timing``
+     - A time step or set takes effect, the synchronization servo steps the
+       time, and a TT frame is fetched with a launch time.
+   * - ``hg_cuckoo_insert.c_revisit``
+     - An insertion walk reads a bucket it has visited before.
+   * - ``hg_cuckoo_insert.c_path_too_long``
+     - An insertion walk reaches its length limit.
+   * - ``hg_cuckoo_insert.c_long_move``
+     - An insertion moves more than one entry.
+   * - ``hg_cuckoo_insert.c_full``
+     - An insertion is refused because the table is full.
+   * - ``hg_free_lists.c_splice_to_empty``
+     - A released chain is spliced onto an empty free list.
+   * - ``hg_mac_tx.c_underrun``
+     - A transmit FIFO runs dry inside a frame.
+   * - ``hg_egress_port.c_sync_edited``
+     - A sync frame leaves with its correction field edited.

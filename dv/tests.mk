@@ -10,7 +10,10 @@ TEST_FILELIST ?= $(HG_ROOT)/rtl/hg_top.f
 
 TESTS := forwarding registers buffer_exhaustion throughput_random throughput_mix host_min_size \
 	reset_core reset_tx reset_rx ecc_multicast table_full stream_update rc_policing be_rate timestamps \
-	line_rate_64 line_rate_69 multicast_all class_order stream_rewrite queue_ecc mac_errors
+	line_rate_64 line_rate_69 multicast_all class_order stream_rewrite queue_ecc mac_errors tx_underrun \
+	host_tkeep reset_tx_last_beat sync_target sync_faulty sync_coldstart sync_residence \
+	tt_accuracy tt_guard tt_gap_drop tt_late_full_empty tt_window_wrap \
+	reconfig_target reconfig_corners reconfig_refusals
 
 # protocols that tshark must find in a test's egress captures
 forwarding_PROTOCOLS := eth vlan ieee8021ad ip ipv6 arp udp tcp icmp
@@ -18,12 +21,33 @@ forwarding_PROTOCOLS := eth vlan ieee8021ad ip ipv6 arp udp tcp icmp
 # the core clock runs 80 ppm slow while the links drift around it
 timestamps_ARGS := +CORE_PPM=80
 
+# the switch's core clock is offset against the sync masters' reference
+sync_target_ARGS := +CORE_PPM=95 +BUDGET=5000000
+sync_faulty_ARGS := +CORE_PPM=-70
+sync_coldstart_ARGS := +CORE_PPM=40
+sync_residence_ARGS := +CORE_PPM=-100
+
+# 110 integration cycles of 50 us take about 6.5 CPU minutes
+sync_target_TIMEOUT := 1800
+
+# TT starts are measured with the core clock 100 ppm slower than the transmit clock
+tt_accuracy_ARGS := +CORE_PPM=100
+
 TB_SOURCES := $(HG_ROOT)/dv/tb/hg_tb_pkg.sv $(HG_ROOT)/dv/tb/hg_xgmii_if.sv $(HG_ROOT)/dv/tb/hg_axil_if.sv \
-	$(HG_ROOT)/dv/tb/hg_axis_if.sv $(HG_ROOT)/dv/tb/hg_tb_ctrl_if.sv $(HG_ROOT)/dv/tb/hg_tb_top.sv
+	$(HG_ROOT)/dv/tb/hg_axis_if.sv $(HG_ROOT)/dv/tb/hg_tb_ctrl_if.sv $(HG_ROOT)/dv/tb/hg_tb_top.sv \
+	$(HG_ROOT)/dv/tb/hg_tb_guard_check.sv $(HG_ROOT)/dv/tb/hg_tb_slot_check.sv
 TB_DEPENDS := $(TB_SOURCES) $(wildcard $(HG_ROOT)/dv/tb/*.svh) $(wildcard $(HG_ROOT)/rtl/*/*.sv) \
 	$(wildcard $(HG_ROOT)/rtl/*/*.svh) $(HG_ROOT)/rtl/hg_top.f
 CASE_SCRIPTS := $(wildcard $(HG_ROOT)/dv/tests/cases/*.py)
 CASE_PCAPS := $(patsubst $(HG_ROOT)/dv/tests/cases/%.py,$(TEST_BUILD)/cases/%.pcap,$(CASE_SCRIPTS))
+
+# hooks for the coverage build: Verilator flags and sources added after the
+# testbench, run arguments (expanded per test, so $* names the test) and a
+# longer run limit
+TEST_BUILD_FLAGS ?=
+TEST_RUN_FLAGS ?=
+TEST_TIMEOUT ?= 600
+TB_DEPENDS += $(filter %.sv,$(TEST_BUILD_FLAGS))
 
 # random initial state needs unique x values at compile time
 VERILATOR_TB_FLAGS := --binary --timing --assert -O2 --timescale 1ps/1fs --x-assign unique --x-initial unique \
@@ -35,7 +59,7 @@ VERILATOR_TB_FLAGS := --binary --timing --assert -O2 --timescale 1ps/1fs --x-ass
 $(TEST_BIN): $(TB_DEPENDS)
 	@mkdir -p $(TEST_BUILD)
 	verilator $(VERILATOR_TB_FLAGS) -Mdir $(TEST_BUILD)/obj -f $(TEST_FILELIST) -I$(HG_ROOT)/dv/tb \
-		$(TB_SOURCES) > $(TEST_BUILD)/build.log 2>&1 || (tail -40 $(TEST_BUILD)/build.log; exit 1)
+		$(TB_SOURCES) $(TEST_BUILD_FLAGS) > $(TEST_BUILD)/build.log 2>&1 || (tail -40 $(TEST_BUILD)/build.log; exit 1)
 
 $(TEST_BUILD)/cases/%.pcap: $(HG_ROOT)/dv/tests/cases/%.py
 	@mkdir -p $(TEST_BUILD)/cases
@@ -47,8 +71,8 @@ test-cases: $(CASE_PCAPS)
 # one test: simulate, decode the captures, leave the verdict in <name>.result
 $(TEST_BUILD)/%.result: $(TEST_BIN) $(CASE_PCAPS) FORCE
 	@rm -rf $(TEST_BUILD)/capture/$* && mkdir -p $(TEST_BUILD)/capture/$*
-	@cd $(TEST_BUILD) && timeout 600 $(TEST_BIN) +TEST=$* +CASES=$(TEST_BUILD)/cases +CAPTURE=$(TEST_BUILD)/capture/$* \
-		+verilator+rand+reset+$(TEST_RAND_RESET) +verilator+seed+$(TEST_SEED) $($*_ARGS) > $*.log 2>&1; echo "exit $$?" >> $*.log
+	@cd $(TEST_BUILD) && timeout $(or $($*_TIMEOUT),$(TEST_TIMEOUT)) $(TEST_BIN) +TEST=$* +CASES=$(TEST_BUILD)/cases +CAPTURE=$(TEST_BUILD)/capture/$* \
+		+verilator+rand+reset+$(TEST_RAND_RESET) +verilator+seed+$(TEST_SEED) $($*_ARGS) $(TEST_RUN_FLAGS) > $*.log 2>&1; echo "exit $$?" >> $*.log
 	@if grep -q "^TEST $* PASS" $(TEST_BUILD)/$*.log && grep -q "^exit 0$$" $(TEST_BUILD)/$*.log \
 		&& python3 $(HG_ROOT)/dv/tests/check_capture.py $(TEST_BUILD)/$*.log $($*_PROTOCOLS) >> $(TEST_BUILD)/$*.log; \
 	then echo PASS > $@; else echo FAIL > $@; fi
@@ -77,3 +101,12 @@ test-top: $(TEST_BIN) $(CASE_PCAPS)
 	echo "$$known known failures not counted below"; \
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0
+
+# coverage: line, branch and cover point figures of the RTL from a second,
+# instrumented build, every top-level test and every unit testbench
+COVERAGE_BUILD ?= $(HG_ROOT)/build/coverage
+COVERAGE_JOBS ?= 4
+
+.PHONY: coverage
+coverage:
+	python3 $(HG_ROOT)/scripts/coverage.py --build $(COVERAGE_BUILD) --jobs $(COVERAGE_JOBS) --tests "$(TESTS)"

@@ -164,6 +164,7 @@ class hg_axis_driver;
     forever begin
       hg_frame frame;
       int unsigned beats;
+      int unsigned next_byte;
       // poll every few cycles while idle, the frame loop below runs every cycle
       @(negedge vif.clk);
       if (pending.size() == 0) begin
@@ -172,7 +173,8 @@ class hg_axis_driver;
       end
       frame = pending.pop_front();
       busy  = 1'b1;
-      beats = (frame.data.size() + 7) / 8;
+      beats = frame.host_keep.size() > 0 ? frame.host_keep.size() : (frame.data.size() + 7) / 8;
+      next_byte = 0;
       for (int unsigned beat = 0; beat < beats; beat++) begin
         while (idle_percent != 0 && $urandom_range(
             99
@@ -180,10 +182,19 @@ class hg_axis_driver;
           vif.tvalid = 1'b0;
           @(negedge vif.clk);
         end
-        for (int lane = 0; lane < 8; lane++) begin
-          int unsigned index = beat * 8 + lane;
-          vif.tkeep[lane] = index < frame.data.size();
-          vif.tdata[8*lane+:8] = index < frame.data.size() ? frame.data[index] : 8'h00;
+        if (frame.host_keep.size() > 0) begin
+          vif.tkeep = frame.host_keep[beat];
+          for (int lane = 0; lane < 8; lane++) begin
+            if (frame.host_keep[beat][lane] && next_byte < frame.data.size())
+              vif.tdata[8*lane+:8] = frame.data[next_byte++];
+            else vif.tdata[8*lane+:8] = 8'h00;
+          end
+        end else begin
+          for (int lane = 0; lane < 8; lane++) begin
+            int unsigned index = beat * 8 + lane;
+            vif.tkeep[lane] = index < frame.data.size();
+            vif.tdata[8*lane+:8] = index < frame.data.size() ? frame.data[index] : 8'h00;
+          end
         end
         vif.tlast  = beat == beats - 1;
         vif.tuser  = {16'h0000, frame.host_bad && beat == beats - 1};

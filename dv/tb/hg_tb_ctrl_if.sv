@@ -10,4 +10,6 @@ interface hg_tb_ctrl_if (
   longint  core_cycles;
   longint  tx_cycles;
   logic    irq;
+  // buffer read requests withheld per port
+  logic [8:0] read_hold;
 endinterface

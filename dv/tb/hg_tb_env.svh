@@ -212,9 +212,9 @@ class hg_api;
                    ));
         end
       end
-      for (int kind = 0; kind < 8; kind++) begin
+      for (int kind = 0; kind < EgressKinds; kind++) begin
         bit check_bytes = kind != KindEccAbort && kind != KindResetDrop;
-        read_counter(1, 8 * port + kind, counter);
+        read_counter(1, EgressKinds * port + kind, counter);
         if (counter.frames != model.egress_count[port][kind].frames
             || (check_bytes && counter.bytes != model.egress_count[port][kind].bytes)) begin
           mismatches++;
@@ -264,6 +264,9 @@ class hg_env extends hg_frame_sink;
   int unsigned     next_id;
   bit              predicting        = 1'b1;
   realtime         last_egress;
+  hg_frame         error_ended       [$];
+  bit              keep_captures;
+  hg_frame         captures          [$];
 
   function new(string name);
     super.new();
@@ -305,7 +308,9 @@ class hg_env extends hg_frame_sink;
   virtual function void ingress_started(hg_frame frame, int port);
     realtime duration;
     if (!predicting) return;
-    if (port == HostPort) duration = real'((frame.data.size() + 7) / 8) * ctrl_vif.core_period;
+    if (port == HostPort && frame.host_keep.size() > 0)
+      duration = real'(frame.host_keep.size()) * ctrl_vif.core_period;
+    else if (port == HostPort) duration = real'((frame.data.size() + 7) / 8) * ctrl_vif.core_period;
     else duration = real'(frame.data.size() + 12) * 800.0;
     fork
       begin
@@ -317,6 +322,8 @@ class hg_env extends hg_frame_sink;
 
   virtual function void egress_captured(hg_frame frame);
     last_egress = $realtime;
+    if (frame.error_char) error_ended.push_back(frame);
+    if (keep_captures) captures.push_back(frame);
     if (predicting) model.on_egress(frame);
   endfunction
 

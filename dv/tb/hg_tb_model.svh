@@ -11,6 +11,7 @@ class hg_expect;
   bit        [ 8:0] aborted;
   bit               abort_allowed;
   bit               reset_drop_allowed;
+  bit               underrun_allowed;
   int               final_reason        = -1;
   real              arrival_ns;
   realtime          queued_at;
@@ -22,6 +23,12 @@ class hg_expect;
 
   // copies that a queue link error may discard
   bit               discard_allowed;
+
+  // a sync frame's correction field, which the switch rewrites
+  int               free_from           = -1;
+
+  // copies discarded at egress under a counted kind (late, scrubbed, gap drop)
+  bit        [ 8:0] egress_dropped;
 
   function bit droppable();
     return (allowed & ~16'(1 << ReasonForwarded)) != 0;
@@ -63,6 +70,7 @@ class hg_model;
   bit                    buffer_may_drop;
   bit                    abort_allowed;
   bit                    reset_drop_allowed;
+  bit                    underrun_allowed;
   real                   admission_latency_ns                                 = 120.0;
   real                   policer_margin_ns                                    = 60.0;
   bit                    quiet;
@@ -86,8 +94,11 @@ class hg_model;
 
   hg_counter_t           ingress_count        [AllPorts]          [      16];
   bit                    ingress_bytes_unknown[AllPorts]          [      16];
-  hg_counter_t           egress_count         [AllPorts]          [       8];
+  hg_counter_t           egress_count         [AllPorts]          [EgressKinds];
   hg_counter_t           stream_count[int];
+
+  // time-triggered frames, when a schedule model is attached
+  hg_tt_model            tt;
 
   function new();
     foreach (default_vid[p]) default_vid[p] = 1;
@@ -145,6 +156,36 @@ class hg_model;
     end
   endfunction
 
+  // payload offset of a sync frame, or -1: EtherType 0x88B5 after up to two tags,
+  // type 1 and room for the whole payload
+  static function int sync_payload(const ref hg_bytes_t data);
+    int offset = 12;
+    bit [15:0] type_field;
+    if (data.size() < 14) return -1;
+    type_field = {data[12], data[13]};
+    if (type_field == 16'h8100 || type_field == 16'h88a8) begin
+      offset = 16;
+      if (data.size() >= 18 && {data[16], data[17]} == 16'h8100) offset = 20;
+    end
+    if (data.size() < offset + 2 || {data[offset], data[offset+1]} != 16'h88b5) return -1;
+    offset += 2;
+    if (data.size() < offset + 24 || data[offset] != 8'h01) return -1;
+    return offset;
+  endfunction
+
+  // first beat whose tkeep breaks the rules, or -1: tkeep must run from byte 0 without
+  // holes, full on every beat but the last, and the last beat holds at least one byte
+  static function int host_keep_error_beat(hg_frame frame);
+    foreach (frame.host_keep[beat]) begin
+      bit [7:0] keep = frame.host_keep[beat];
+      bit last = beat == frame.host_keep.size() - 1;
+      if ((keep & (keep + 8'd1)) != 0) return beat;
+      if (!last && keep != 8'hff) return beat;
+      if (last && keep == 8'h00) return beat;
+    end
+    return -1;
+  endfunction
+
   function int list_key(int egress, int ingress, int queue);
     return egress * 256 + ingress * 16 + queue;
   endfunction
@@ -178,6 +219,19 @@ class hg_model;
       while (data.size() < 60) data.push_back(8'h00);
       if (frame.host_bad) status = ReasonCode;
       end_ns = outcome.arrival_ns + data.size() / 8 * ns_per_cycle;
+      // a broken beat counts as eight bytes, and beats past 9,212 bytes are ignored
+      if (host_keep_error_beat(frame) >= 0) begin
+        int counted = 8 * (frame.host_keep.size() - 1);
+        bit [7:0] last = frame.host_keep[$];
+        counted += (last == 0 || (last & (last + 8'd1)) != 0) ? 8 : $countones(last);
+        if (counted < 60) counted = 60;
+        while (data.size() < counted) data.push_back(8'h00);
+        if (host_keep_error_beat(frame) < 9212 / 8 + 1) status = ReasonCode;
+      end
+      if (data.size() > 9212) begin
+        if (status == ReasonForwarded) status = ReasonOversize;
+        data = data[0:9211];
+      end
     end else begin
       if (frame.bad_preamble || frame.bad_sfd || frame.before_ready) status = ReasonRxDropped;
       else if (frame.code_error_at >= 0) begin
@@ -195,6 +249,7 @@ class hg_model;
       end_ns = outcome.arrival_ns + (data.size() + 12) * 0.8;
     end
     outcome.length = status == ReasonRxDropped ? 0 : data.size();
+    if (sync_payload(data) >= 0) outcome.free_from = sync_payload(data) + 16;
     outcome.out_bytes = data;
     outcome.allowed = 16'(1 << status) | frame.allow_extra;
     expects.push_back(outcome);
@@ -225,7 +280,8 @@ class hg_model;
       admit(outcome, either_old, data, outer_tag, ingress, end_ns);
       return outcome;
     end
-    admit(outcome, streams[active_bank][outcome.stream], data, outer_tag, ingress, end_ns);
+    admit(outcome, streams[tt != null ? tt.bank_at(outcome.arrival_ns) : active_bank][outcome.stream],
+          data, outer_tag, ingress, end_ns);
     return outcome;
   endfunction
 
@@ -239,6 +295,10 @@ class hg_model;
       return;
     end
 
+    if (record.class_code == ClassTt && tt != null) begin
+      tt.admit(outcome, record, data, outer_tag, ingress, end_ns);
+      return;
+    end
     if (record.class_code == ClassTt) begin
       if (data.size() + 4 > record.max_len) begin
         outcome.allowed = 16'(1 << ReasonTtLength) | frame.allow_extra;
@@ -275,7 +335,8 @@ class hg_model;
     end
 
     if (buffer_may_drop) outcome.allowed |= 16'(1 << ReasonBuffer);
-    outcome.abort_allowed = abort_allowed || reset_drop_allowed;
+    outcome.abort_allowed = abort_allowed || reset_drop_allowed || underrun_allowed;
+    outcome.underrun_allowed = underrun_allowed;
     outcome.reset_drop_allowed = reset_drop_allowed;
     outcome.discard_allowed = discard_allowed;
     outcome.mask = record.port_mask;
@@ -283,13 +344,21 @@ class hg_model;
     outcome.out_bytes = data;
     outcome.allowed |= 16'(1 << ReasonForwarded);
     for (int port = 0; port < AllPorts; port++) begin
-      if (record.port_mask[port]) lists[list_key(port, ingress, outcome.queue)].push_back(outcome);
+      if (record.port_mask[port] && !(tt != null && tt.lower_dropped(outcome, port)))
+        lists[list_key(port, ingress, outcome.queue)].push_back(outcome);
     end
   endfunction
 
   // the word that carries an error end may hold bytes that are not the frame's own,
   // so an aborted copy is compared without its last eight bytes
   function bit frame_matches(hg_expect outcome, hg_frame frame, bit aborted);
+    if (!aborted && outcome.free_from >= 0) begin
+      if (frame.data.size() != outcome.out_bytes.size()) return 1'b0;
+      foreach (frame.data[i])
+      if (frame.data[i] != outcome.out_bytes[i] && (i < outcome.free_from || i >= outcome.free_from + 8))
+        return 1'b0;
+      return 1'b1;
+    end
     if (!aborted)
       return frame.data.size() == outcome.out_bytes.size() && frame.same_bytes_as(
           outcome.out_bytes
@@ -307,6 +376,7 @@ class hg_model;
     bit aborted = frame.error_char || !frame.fcs_ok;
     int best_key = -1;
     int best_index = -1;
+    if (tt != null && tt.on_egress(frame)) return;
     foreach (lists[key]) begin
       if (key / 256 != port) continue;
       if (port == HostPort && (key / 16) % 16 != frame.ingress) continue;
@@ -379,7 +449,7 @@ class hg_model;
     stream_count.delete();
     foreach (expects[i]) begin
       hg_expect outcome = resolve(expects[i]);
-      bit [8:0] seen = outcome.delivered | outcome.aborted;
+      bit [8:0] seen = outcome.delivered | outcome.aborted | outcome.egress_dropped;
       bit [8:0] discarded = 9'h000;
       if (outcome.allowed[ReasonForwarded] && (seen == outcome.mask || outcome.reset_drop_allowed))
         outcome.final_reason = ReasonForwarded;
@@ -422,12 +492,17 @@ class hg_model;
         if (outcome.reset_drop_allowed && outcome.final_reason == ReasonForwarded && outcome.mask[port]
             && !outcome.delivered[port])
           egress_count[port][KindResetDrop] = add_count(egress_count[port][KindResetDrop], 0, 1'b0);
+        else if (outcome.aborted[port] && outcome.underrun_allowed)
+          egress_count[port][KindUnderrun] = add_count(
+              egress_count[port][KindUnderrun], outcome.out_bytes.size(), 1'b0
+          );
         else if (outcome.aborted[port])
           egress_count[port][KindEccAbort] = add_count(
               egress_count[port][KindEccAbort], outcome.out_bytes.size(), 1'b0
           );
       end
     end
+    if (tt != null) tt.finish();
   endfunction
 
   // the outcome of the record that the frame saw, judged by where its copies went
@@ -436,8 +511,8 @@ class hg_model;
     bit [8:0] seen_first;
     bit [8:0] seen_other;
     if (other == null) return outcome;
-    seen_first = outcome.delivered | outcome.aborted;
-    seen_other = other.delivered | other.aborted;
+    seen_first = outcome.delivered | outcome.aborted | outcome.egress_dropped;
+    seen_other = other.delivered | other.aborted | other.egress_dropped;
     if (seen_first != 0 && seen_other != 0) begin
       tb_error($sformatf(
                "%s left under both records, on ports 0x%03x and 0x%03x",

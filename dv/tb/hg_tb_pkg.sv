@@ -5,7 +5,20 @@ package hg_tb_pkg;
   `include "hg_tb_regs.svh"
   `include "hg_tb_xgmii.svh"
   `include "hg_tb_axi.svh"
+  typedef class hg_tt_model;
   `include "hg_tb_model.svh"
   `include "hg_tb_env.svh"
+  `include "hg_tb_tt.svh"
+  typedef class hg_mgmt_cases;
+  typedef class hg_sync_tests;
+  typedef class hg_tt_tests;
+  typedef class hg_reconfig_tests;
+  typedef class hg_underrun_tests;
   `include "hg_tb_tests.svh"
+  `include "hg_tb_underrun.svh"
+  `include "hg_tb_mgmt_cases.svh"
+  `include "hg_tb_sync.svh"
+  `include "hg_tb_tt_tests.svh"
+  `include "hg_tb_reconfig.svh"
+  `include "hg_tb_reconfig_tests.svh"
 endpackage

@@ -111,8 +111,12 @@ typedef enum int {
   KindLateLaunch = 4,
   KindQueueDiscard = 5,
   KindScrubbed = 6,
-  KindOversizeDrop = 7
+  KindGapDrop = 7,
+  KindTtEmpty = 8,
+  KindUnderrun = 9
 } hg_egress_kind_e;
+
+localparam int EgressKinds = 16;
 
 localparam int ClassRc0 = 6;
 localparam int ClassRc1 = 7;

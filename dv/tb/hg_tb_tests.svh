@@ -193,7 +193,22 @@ class hg_tests;
                  readback.port_mask
                  ));
     end
+
+    // a start needs a validated bank
+    env.bus.write(RegSchedCommand, 32'(SchedValidate));
+    for (int poll = 0; poll < 20000; poll++) begin
+      env.bus.read(RegSchedStatus, value);
+      if (!value[0]) break;
+    end
+    env.bus.read(RegValidateResult, value);
+    if (value[31] != 1'b1 || value[8] != 1'b0 || value[3:0] != 4'd0)
+      tb_error($sformatf("validation of bank 0: VALIDATE_RESULT 0x%08x", value));
     env.bus.write(RegControl, 32'h4);
+    env.bus.read(RegSchedResult, value);
+    if (value[3:0] != SchedResultStarted)
+      tb_error($sformatf("schedule start: SCHED_RESULT %0d", value[3:0]));
+    env.bus.read(RegControl, value);
+    if (value[2:1] != 2'b10) tb_error($sformatf("CONTROL reads 0x%08x after the start", value));
     env.api.write_stream(0, 4095, record, code);
     if (code != TblLocked) tb_error($sformatf("STREAM_WRITE to the locked bank: status %0d", code));
     env.api.write_stream(1, 4095, record, code);
@@ -1196,9 +1211,21 @@ class hg_tests;
     if (code != TblOk) tb_error($sformatf("STREAM_WRITE to the active bank: status %0d", code));
     settle_record();
 
-    // schedule started: the shadow bank takes the next record, the active bank refuses it
+    // schedule started on the validated bank 0: the shadow bank takes the next
+    // record, the active bank refuses it
     #(13000000.0);
+    env.bus.write(RegSchedCommand, 32'(SchedValidate));
+    for (int poll = 0; poll < 20000; poll++) begin
+      env.bus.read(RegSchedStatus, value);
+      if (!value[0]) break;
+    end
+    env.bus.read(RegValidateResult, value);
+    if (value[31] != 1'b1 || value[3:0] != 4'd0)
+      tb_error($sformatf("validation of bank 0: VALIDATE_RESULT 0x%08x", value));
     env.bus.write(RegControl, 32'h4);
+    env.bus.read(RegSchedResult, value);
+    if (value[3:0] != SchedResultStarted)
+      tb_error($sformatf("schedule start: SCHED_RESULT %0d", value[3:0]));
     env.api.write_stream(1, 160, records[2], code);
     if (code != TblOk) tb_error($sformatf("STREAM_WRITE to the shadow bank: status %0d", code));
     env.api.write_stream(0, 160, records[3], code);
@@ -1506,6 +1533,42 @@ class hg_test_runner;
       "stream_rewrite": tests.run_stream_rewrite();
       "queue_ecc": tests.run_queue_ecc();
       "mac_errors": tests.run_mac_errors();
+      "tx_underrun": begin
+        hg_underrun_tests underrun = new(tests);
+        underrun.run_tx_underrun();
+      end
+      "host_tkeep": begin
+        hg_mgmt_cases cases = new(tests);
+        cases.run_host_tkeep();
+      end
+      "reset_tx_last_beat": begin
+        hg_mgmt_cases cases = new(tests);
+        cases.run_reset_tx_last_beat();
+      end
+      "sync_target": begin
+        hg_sync_tests cases = new(tests);
+        cases.run_sync_target();
+      end
+      "sync_faulty": begin
+        hg_sync_tests cases = new(tests);
+        cases.run_sync_faulty();
+      end
+      "sync_coldstart": begin
+        hg_sync_tests cases = new(tests);
+        cases.run_sync_coldstart();
+      end
+      "sync_residence": begin
+        hg_sync_tests cases = new(tests);
+        cases.run_sync_residence();
+      end
+      "tt_accuracy", "tt_guard", "tt_gap_drop", "tt_late_full_empty", "tt_window_wrap": begin
+        hg_tt_tests tt_tests = new(tests);
+        tt_tests.run(name);
+      end
+      "reconfig_target", "reconfig_corners", "reconfig_refusals": begin
+        hg_reconfig_tests reconfig = new(tests);
+        reconfig.run(name);
+      end
       default: tb_error($sformatf("unknown test %s", name));
     endcase
     report(name, tests);

@@ -51,6 +51,7 @@ module hg_tb_top;
     ctrl.tx_cycles = 0;
     ctrl.rst_core_n = 1'b1;
     ctrl.rst_tx_n = 1'b1;
+    ctrl.read_hold = '0;
     #(10.0);
     ctrl.rst_core_n = 1'b0;
     ctrl.rst_tx_n   = 1'b0;
@@ -138,6 +139,19 @@ module hg_tb_top;
       .s_axil_rready_i  (axil.rready),
       .irq_o            (irq)
   );
+
+  // The buffer never sees the read requests of a held port, so the port
+  // keeps its request waiting as if the other ports took every grant. The
+  // force repeats the buffer manager's own gating and is released as soon as
+  // no port is held, so other tests see the design's connection.
+  always @(ctrl.read_hold) begin
+    if (ctrl.read_hold != '0) begin
+      force dut.u_buffer.u_read.data_rd_valid_i =
+          dut.data_rd_valid & {Ports + 1{dut.u_buffer.init_done_q}} & ~ctrl.read_hold;
+    end else begin
+      release dut.u_buffer.u_read.data_rd_valid_i;
+    end
+  end
 
   initial begin
     ctrl_vif = ctrl;

@@ -56,6 +56,7 @@ class hg_frame;
   realtime            start_time;
   int                 start_lane;
   bit                 error_char;
+  bit          [ 7:0] end_char;
   bit                 fcs_ok         = 1'b1;
   bit                 framing_error;
 
@@ -71,12 +72,20 @@ class hg_frame;
   int                 force_lane     = -1;
   realtime            not_before;
 
+  // host input beats with their own tkeep, filled from data in order
+  bit          [ 7:0] host_keep      [$];
+
   function new(const ref hg_bytes_t bytes);
     data = bytes;
   endfunction
 
   function int unsigned length();
     return data.size();
+  endfunction
+
+  // called by the link model when the frame's start time is fixed, before its bytes
+  // and FCS are put on the wire
+  virtual function void prepare_wire(realtime start);
   endfunction
 
   function bit same_bytes_as(const ref hg_bytes_t bytes);

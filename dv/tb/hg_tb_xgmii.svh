@@ -56,6 +56,8 @@ class hg_xgmii_driver;
     if (frame.force_lane >= 0 && int'(start % 8) != frame.force_lane) start += 4;
 
     while (position + lanes.size() < start) lanes.push_back(XgmiiIdle);
+    frame.prepare_wire($realtime + vif.period / 2.0 + real'((start - position) / 8) * vif.period
+                       + (start % 8 == 4 ? 3200.0 : 0.0));
     starts.push_back(frame);
     start_positions.push_back(start);
     lanes.push_back(XgmiiStart);
@@ -131,6 +133,7 @@ class hg_xgmii_monitor;
   longint unsigned    position;
   longint unsigned    terminate_position;
   bit                 had_terminate;
+  bit          [ 7:0] end_char;
 
   int unsigned        frames;
   int                 short_gaps;
@@ -163,6 +166,7 @@ class hg_xgmii_monitor;
       frame.fcs_ok = fcs == {bytes[$], bytes[$-1], bytes[$-2], bytes[$-3]};
     end
     frame.egress = port;
+    frame.end_char = end_char;
     frame.start_time = current.start_time;
     frame.start_lane = current.start_lane;
     frames++;
@@ -217,6 +221,7 @@ class hg_xgmii_monitor;
             if (!control && preamble_count < 6 && value == 8'h55) preamble_count++;
             else if (!control && preamble_count == 6 && value == 8'hd5) state = Data;
             else if (control && value == 8'hfe) begin
+              end_char = value;
               finish_frame(1'b1);
               had_terminate = 1'b0;
               state = Errored;
@@ -228,11 +233,13 @@ class hg_xgmii_monitor;
           default: begin
             if (!control) bytes.push_back(value);
             else if (value == 8'hfd) begin
+              end_char = value;
               finish_frame(1'b0);
               terminate_position = here;
               had_terminate = 1'b1;
               state = Idle;
             end else begin
+              end_char = value;
               finish_frame(1'b1);
               had_terminate = 1'b0;
               state = Errored;
