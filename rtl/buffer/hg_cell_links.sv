@@ -73,6 +73,8 @@ module hg_cell_links
     logic             walk;
     logic [TAG_W-1:0] tag;
     hg_cell_t         address;
+    logic             corrected;
+    hg_cell_t         value;
   } repair_t;
 
   typedef enum logic [2:0] {
@@ -199,7 +201,7 @@ module hg_cell_links
     read_cell[COPY_B]        = walk_q.address;
     read_tag[COPY_B]         = walk_q;
 
-    if (repair_state_q == REPAIR_READ) begin
+    if (repair_state_q == REPAIR_READ && !repair_q.corrected) begin
       for (int unsigned copy = 0; copy < 2; copy++) begin
         if (repair_q.bad_copy != copy[0]) begin
           read[copy]             = 1'b1;
@@ -290,18 +292,22 @@ module hg_cell_links
     end
   end
 
-  // failed normal reads wait for repair
+  // Normal reads that failed or were corrected wait for the repair engine.
+  // A corrected word is written back to both copies before the read is
+  // answered, so a second flip in the same word stays correctable.
   logic [1:0] failed;
   repair_t [1:0] failed_entry;
 
   always_comb begin
     for (int unsigned copy = 0; copy < 2; copy++) begin
       failed[copy] = stage2_q[copy].valid && stage2_q[copy].kind != READ_REPAIR
-                  && uncorrectable[copy];
+                  && (uncorrectable[copy] || corrected[copy]);
       failed_entry[copy].bad_copy = copy[0];
       failed_entry[copy].walk = stage2_q[copy].kind == READ_WALK;
       failed_entry[copy].tag = stage2_q[copy].tag;
       failed_entry[copy].address = stage2_q[copy].address;
+      failed_entry[copy].corrected = corrected[copy];
+      failed_entry[copy].value = decoded[copy];
     end
   end
 
@@ -338,16 +344,30 @@ module hg_cell_links
 
   // repair engine; a repaired pop is answered only once both copies are
   // rewritten, since the cell could otherwise be linked by the write path
-  // before the repair write lands on it
+  // before the repair write lands on it. A corrected word is not read again.
+  // It still passes through the read and wait states, so the reads in flight
+  // when the block was raised are answered before it.
   logic     repair_check;
   logic     repair_good;
   hg_cell_t repair_fetched;
   logic     repair_respond;
   logic     repair_broken;
 
-  assign repair_check   = repair_state_q == REPAIR_CHECK;
-  assign repair_fetched = repair_q.bad_copy ? decoded[COPY_A] : decoded[COPY_B];
-  assign repair_good    = repair_q.bad_copy ? !uncorrectable[COPY_A] : !uncorrectable[COPY_B];
+  assign repair_check = repair_state_q == REPAIR_CHECK;
+
+  always_comb begin
+    if (repair_q.corrected) begin
+      repair_fetched = repair_q.value;
+      repair_good    = 1'b1;
+    end else if (repair_q.bad_copy) begin
+      repair_fetched = decoded[COPY_A];
+      repair_good    = !uncorrectable[COPY_A];
+    end else begin
+      repair_fetched = decoded[COPY_B];
+      repair_good    = !uncorrectable[COPY_B];
+    end
+  end
+
   assign repair_broken  = repair_check && !repair_good;
   assign repair_respond = repair_broken || repair_write;
 
@@ -385,7 +405,7 @@ module hg_cell_links
   logic pop_normal;
 
   assign pop_normal = stage2_q[COPY_A].valid && stage2_q[COPY_A].kind == READ_POP
-                   && !uncorrectable[COPY_A];
+                   && !uncorrectable[COPY_A] && !corrected[COPY_A];
 
   always_comb begin
     pop_rsp_valid_o  = pop_normal;
@@ -406,7 +426,7 @@ module hg_cell_links
   logic walk_normal;
 
   assign walk_normal = stage2_q[COPY_B].valid && stage2_q[COPY_B].kind == READ_WALK
-                    && !uncorrectable[COPY_B];
+                    && !uncorrectable[COPY_B] && !corrected[COPY_B];
 
   logic [HG_PORTS-1:0] walk_done;
   logic                walk_repaired;

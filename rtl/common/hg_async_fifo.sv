@@ -86,10 +86,8 @@ module hg_async_fifo #(
   // storage, with the mark bit on top when marks are counted
   localparam int unsigned STORE_W = MARK_COUNT ? WIDTH + 1 : WIDTH;
 
-  // a packed array of flops, written on the write clock and read on the
-  // read clock, so it must never be mapped onto a single-clock memory
-  logic [DEPTH-1:0][STORE_W-1:0] storage_q;
   logic [STORE_W-1:0] store_word;
+  logic [STORE_W-1:0] out_word;
 
   logic [  PTR_W-1:0] wr_bin_q;
   logic [  PTR_W-1:0] wr_gray_q;
@@ -103,7 +101,6 @@ module hg_async_fifo #(
   logic               load;
   logic               pop;
   logic               out_valid_q;
-  logic [  WIDTH-1:0] out_data_q;
   logic [  PTR_W-1:0] stored_level;
 
   // write side
@@ -133,13 +130,25 @@ module hg_async_fifo #(
     end
   end
 
-  always_ff @(posedge clk_wr_i) begin
-    if (push) begin
-      storage_q[wr_bin_q[ADDR_W-1:0]] <= store_word;
-    end
-  end
+  // The RAM's read register is the output word. A slot is written only
+  // after the read pointer that freed it has crossed, and read only after the
+  // write pointer that filled it has crossed, so no word is written and read
+  // in the same cycle of either clock.
+  hg_ram_2clk #(
+      .DEPTH(DEPTH),
+      .WIDTH(STORE_W)
+  ) u_storage (
+      .clk_wr_i (clk_wr_i),
+      .wr_en_i  (push),
+      .wr_addr_i(wr_bin_q[ADDR_W-1:0]),
+      .wr_data_i(store_word),
+      .clk_rd_i (clk_rd_i),
+      .rd_en_i  (load),
+      .rd_addr_i(rd_bin_q[ADDR_W-1:0]),
+      .rd_data_o(out_word)
+  );
 
-  // read side, with a registered output word
+  // read side
 
   hg_sync_cell #(
       .WIDTH (PTR_W),
@@ -153,7 +162,7 @@ module hg_async_fifo #(
 
   assign stored_empty = rd_gray_q == wr_gray_seen;
   assign rd_valid_o = out_valid_q && rd_active;
-  assign rd_data_o = out_data_q;
+  assign rd_data_o = out_word[WIDTH-1:0];
   assign rd_active_o = rd_active;
   assign pop = rd_valid_o && rd_ready_i;
   assign load = rd_active && !stored_empty && (!out_valid_q || pop);
@@ -174,18 +183,11 @@ module hg_async_fifo #(
     end
   end
 
-  always_ff @(posedge clk_rd_i) begin
-    if (load) begin
-      out_data_q <= storage_q[rd_bin_q[ADDR_W-1:0]][WIDTH-1:0];
-    end
-  end
-
   assign stored_level = from_gray(wr_gray_seen) - rd_bin_q;
   assign rd_level_o   = rd_active ? stored_level + PTR_W'(out_valid_q) : '0;
 
   // frame marks
   if (MARK_COUNT) begin : g_marks
-    logic             out_mark_q;
     logic [PTR_W-1:0] mark_bin_q;
     logic [PTR_W-1:0] mark_gray_q;
     logic [PTR_W-1:0] mark_gray_seen;
@@ -214,17 +216,12 @@ module hg_async_fifo #(
 
     assign store_word = {wr_mark_i, wr_data_i};
 
+    // the output word's mark is read only with a valid word
     always_ff @(posedge clk_rd_i or negedge rd_side_rst_n) begin
       if (!rd_side_rst_n) begin
-        out_mark_q <= 1'b0;
-        taken_q    <= '0;
-      end else begin
-        if (load) begin
-          out_mark_q <= storage_q[rd_bin_q[ADDR_W-1:0]][STORE_W-1];
-        end
-        if (pop && out_mark_q) begin
-          taken_q <= taken_q + 1'b1;
-        end
+        taken_q <= '0;
+      end else if (pop && out_word[STORE_W-1]) begin
+        taken_q <= taken_q + 1'b1;
       end
     end
 

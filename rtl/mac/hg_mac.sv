@@ -33,7 +33,8 @@ module hg_mac
     output logic        tx_active_o,
     output logic        rx_dropped_o,
     output logic        tx_late_o,
-    output logic        tx_sent_o
+    output logic        tx_sent_o,
+    output logic        tx_underrun_o
 );
 
   `include "hg_assert.svh"
@@ -124,6 +125,7 @@ module hg_mac
   logic        [TX_LEVEL_W-1:0] tx_marks;
   logic                         tx_late;
   logic                         tx_sent;
+  logic                         tx_underrun;
 
   hg_async_fifo #(
       .WIDTH     ($bits(hg_tx_word_t)),
@@ -162,7 +164,8 @@ module hg_mac
       .xgmii_txd_o  (xgmii_txd_o),
       .xgmii_txc_o  (xgmii_txc_o),
       .late_o       (tx_late),
-      .sent_o       (tx_sent)
+      .sent_o       (tx_sent),
+      .underrun_o   (tx_underrun)
   );
 
   hg_pulse_sync u_tx_late_sync (
@@ -181,6 +184,15 @@ module hg_mac
       .clk_dst_i (clk_core_i),
       .rst_dst_ni(rst_core_ni),
       .pulse_o   (tx_sent_o)
+  );
+
+  hg_pulse_sync u_tx_underrun_sync (
+      .clk_src_i (clk_tx_i),
+      .rst_src_ni(rst_tx_ni),
+      .pulse_i   (tx_underrun),
+      .clk_dst_i (clk_core_i),
+      .rst_dst_ni(rst_core_ni),
+      .pulse_o   (tx_underrun_o)
   );
 
   // the receive fifo needs neither its level nor marks

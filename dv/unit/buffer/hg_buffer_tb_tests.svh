@@ -399,6 +399,95 @@ task automatic test_link_ecc(logic [2:0] rams, bit double_bit);
   multicast_percent = 10;
 endtask
 
+// single-bit flips placed straight into one word of the link RAMs: a
+// corrected word is written back to both copies, so it reads clean after the
+// first report and a second flip in it is again correctable
+localparam int unsigned LINK_CODE_W = HG_CELL_W + hg_secded_pkg::check_bits(HG_CELL_W) + 1;
+
+function automatic logic [LINK_CODE_W-1:0] link_word(int unsigned copy, hg_cell_t cell_number);
+  if (copy == 0) return dut.u_links.g_copy[0].u_ram.mem[cell_number];
+  return dut.u_links.g_copy[1].u_ram.mem[cell_number];
+endfunction
+
+function automatic void flip_link(int unsigned copy, hg_cell_t cell_number, int unsigned index);
+  logic [LINK_CODE_W-1:0] word;
+  word = link_word(copy, cell_number);
+  word[index] = ~word[index];
+  if (copy == 0) dut.u_links.g_copy[0].u_ram.mem[cell_number] = word;
+  else dut.u_links.g_copy[1].u_ram.mem[cell_number] = word;
+endfunction
+
+task automatic test_link_writeback();
+  frame_c frame;
+  frame_c frames[$];
+  hg_ecc_event_t expected;
+  logic [LINK_CODE_W-1:0] clean;
+  hg_cell_t next;
+  bit broken;
+
+  egress_hold       = 1'b1;
+  multicast_percent = 0;
+  drop_percent      = 0;
+  for (int ram = 0; ram < 3; ram++) ecc_log[ram].delete();
+  frame = offer(6, HG_TC_BE2, 4);
+  frames.push_back(frame);
+  wait_chains(frames);
+  while (admit_queue.size() != 0) @(negedge clk);
+  idle_cycles(2);
+  withdraw_jobs(frame);
+  clean = link_word(1, frame.chain.head);
+  check(link_word(0, frame.chain.head) == clean, "both link copies hold the same word");
+
+  expected.ram           = HG_RAM_LINK_B;
+  expected.uncorrectable = 1'b0;
+  expected.address       = 18'(frame.chain.head);
+  expected.syndrome      = '0;
+
+  // first flip: corrected, reported and written back
+  flip_link(1, frame.chain.head, 3);
+  read_link(7, frame.chain.head, next, broken);
+  check(!broken && next == frame.chain.tail, "first flip corrected on the walk");
+  idle_cycles(10);
+  check(ecc_log[HG_RAM_LINK_B].size() == 1 && count_events(HG_RAM_LINK_B, expected, 1'b0) == 1,
+        "first flip reported once as correctable");
+  check(link_word(0, frame.chain.head) == clean && link_word(1, frame.chain.head) == clean,
+        "corrected word written back to both copies");
+
+  // the same word again, clean
+  read_link(7, frame.chain.head, next, broken);
+  check(!broken && next == frame.chain.tail, "written-back word read again");
+  idle_cycles(10);
+  check(ecc_log[HG_RAM_LINK_B].size() == 1, "written-back word reads without an error");
+
+  // second flip in another bit of the same word
+  flip_link(1, frame.chain.head, 9);
+  read_link(7, frame.chain.head, next, broken);
+  check(!broken && next == frame.chain.tail, "second flip corrected on the walk");
+  idle_cycles(10);
+  check(ecc_log[HG_RAM_LINK_B].size() == 2 && count_events(HG_RAM_LINK_B, expected, 1'b0) == 2,
+        "second flip in the same word is again correctable");
+  check(link_word(0, frame.chain.head) == clean && link_word(1, frame.chain.head) == clean,
+        "second correction written back to both copies");
+  check(ecc_log[HG_RAM_LINK_A].size() == 0, "no link A error from walks");
+
+  // copy A, read by a free-list pop once the frame's cells are back
+  egress_copy(0, frame, 1'b0);
+  retire(frame);
+  send_release(0, frame);
+  idle_cycles(20);
+  flip_link(0, frame.chain.head, 5);
+  egress_hold = 1'b0;
+  max_beats   = 8;
+  random_traffic(3 * CELLS / 2, HG_PORTS);
+  wait_quiet("link write-back pop");
+  expected.ram = HG_RAM_LINK_A;
+  check(ecc_log[HG_RAM_LINK_A].size() == 1 && count_events(HG_RAM_LINK_A, expected, 1'b0) == 1,
+        "flip found by a pop reported once as correctable");
+  check(ecc_log[HG_RAM_DATA].size() == 0, "no data error from link flips");
+  check_pool("link write-back", 0);
+  multicast_percent = 10;
+endtask
+
 initial begin
   int unsigned seed;
   if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
@@ -446,6 +535,8 @@ initial begin
   test_link_ecc(3'b010, 1'b1);
   $display("[%0t] link B double-bit error", $time);
   test_link_ecc(3'b100, 1'b1);
+  $display("[%0t] link write-back", $time);
+  test_link_writeback();
   $display("[%0t] low free count", $time);
   test_low_free();
   $display("[%0t] random traffic", $time);

@@ -97,6 +97,28 @@ macro area, tiles it in depth and width, and packs narrow words several to a
 macro line through the write mask. A registered tile and lane select picks
 the output, so the read latency stays one cycle.
 
+`rtl/common/hg_ram_2clk.sv` is the same wrapper with a write clock and a read
+clock. The register files time their write pins against `wclk` and their read
+pins and output against `rclk`, so the macros take the two clocks directly.
+Its parameter `MAX_FLOP_BITS` (4,096 unless set) is the largest array kept in
+flops. It does not pack narrow words. It holds the storage of the gray-pointer
+FIFOs (`hg_async_fifo`, 64 words of 89 bits, four `fakeregfile_32x46` each)
+and, on one clock with `MAX_FLOP_BITS` at 0, the ingress ports' per-frame
+FIFOs of 1,024 bits or more (`hg_ingress_fifo`). Below that size an ingress
+FIFO stays in flops, because the RAM form adds a read register and a bypass
+register of one word each.
+
+| Figure | Flops | RAM wrappers |
+|---|---|---|
+| `hg_mac`, cells | 72,560 | 9,331 |
+| `hg_mac`, area (um2) | 9,822 | 1,956 |
+| `hg_ingress_port` (MAC port), cells | 31,874 | 19,523 |
+| `hg_ingress_port` (MAC port), area (um2) | 5,328 | 4,369 |
+
+The `hg_ingress_port` figures are for the port as it was before its
+synchronization fields were added. The RAM column was measured with an
+earlier form of the change that differed only in the RAM's read enable.
+
 | Macro | Words x bits | Area (um2) |
 |---|---|---|
 | `fakeregfile_128x64` | 128 x 64 | 275.2 |
