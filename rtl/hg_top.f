@@ -2,6 +2,7 @@
 ${HG_ROOT}/rtl/pkg/hg_pkg.sv
 ${HG_ROOT}/rtl/sync/hg_sync_pkg.sv
 ${HG_ROOT}/rtl/common/hg_secded_pkg.sv
+${HG_ROOT}/rtl/common/hg_replica_reg.sv
 ${HG_ROOT}/rtl/common/hg_ram_1r1w.sv
 ${HG_ROOT}/rtl/common/hg_ram_2clk.sv
 ${HG_ROOT}/rtl/common/hg_secded_enc.sv

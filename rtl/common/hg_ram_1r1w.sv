@@ -145,74 +145,108 @@ module hg_ram_1r1w #(
       end
     end
 
-    // read select, held with the macro outputs while no read is made
-    logic [TILE_W-1:0] rd_tile_q;
-    logic [LANE_W-1:0] rd_lane_q;
+    // Each group of output bits gets its own copy of the registered one-hot
+    // row select. A single select register would fan out to every multiplexer
+    // input of the line, which pre-placement buffering turns into a long
+    // buffer chain on wide deep RAMs.
+    localparam int unsigned SELECT_GROUP_W = 32;
+    localparam int unsigned SELECT_GROUPS = (LINE_W + SELECT_GROUP_W - 1) / SELECT_GROUP_W;
 
+    logic [         ROWS-1:0]           rd_row_hot;
+    logic [SELECT_GROUPS-1:0][ROWS-1:0] rd_row_hot_q;
+    logic [       LANE_W-1:0]           rd_lane_q;
+
+    always_comb begin
+      for (int unsigned row = 0; row < ROWS; row++) begin
+        rd_row_hot[row] = (32'(rd_tile) == row);
+      end
+    end
+
+    // read select, held with the macro outputs while no read is made
     always_ff @(posedge clk_i) begin
       if (rd_en_i) begin
-        rd_tile_q <= rd_tile;
         rd_lane_q <= rd_lane;
       end
     end
 
-    logic [LINE_W-1:0] rd_lines[2**TILE_W];
+    for (genvar group = 0; group < SELECT_GROUPS; group++) begin : g_hot
+      hg_replica_reg #(
+          .WIDTH(ROWS)
+      ) u_select (
+          .clk_i (clk_i),
+          .en_i  (rd_en_i),
+          .data_i(rd_row_hot),
+          .data_o(rd_row_hot_q[group])
+      );
+    end
+
+    logic [LINE_W-1:0] rd_lines[ROWS];
     logic [LINE_W-1:0] rd_line;
 
-    for (genvar row = 0; row < 2 ** TILE_W; row++) begin : g_row
-      if (row < ROWS) begin : g_used
-        logic wr_en;
-        logic rd_en;
+    for (genvar row = 0; row < ROWS; row++) begin : g_row
+      logic wr_en;
+      logic rd_en;
 
-        assign wr_en = wr_en_i && (wr_tile == TILE_W'(row));
-        assign rd_en = rd_en_i && (rd_tile == TILE_W'(row));
+      assign wr_en = wr_en_i && (wr_tile == TILE_W'(row));
+      assign rd_en = rd_en_i && rd_row_hot[row];
 
-        for (genvar column = 0; column < COLUMNS; column++) begin : g_column
-          if (KIND == 0) begin : g_128x64
-            fakeregfile_128x64 u_macro (
-                .wclk     (clk_i),
-                .wen_in   (wr_en),
-                .waddr_in (wr_slot),
-                .wdata_in (wr_line[column*MACRO_WIDTH+:MACRO_WIDTH]),
-                .wmask_in (wr_mask[column*MACRO_WIDTH+:MACRO_WIDTH]),
-                .rclk     (clk_i),
-                .ren_in   (rd_en),
-                .raddr_in (rd_slot),
-                .rdata_out(rd_lines[row][column*MACRO_WIDTH+:MACRO_WIDTH])
-            );
-          end else if (KIND == 1) begin : g_64x64
-            fakeregfile_64x64 u_macro (
-                .wclk     (clk_i),
-                .wen_in   (wr_en),
-                .waddr_in (wr_slot),
-                .wdata_in (wr_line[column*MACRO_WIDTH+:MACRO_WIDTH]),
-                .wmask_in (wr_mask[column*MACRO_WIDTH+:MACRO_WIDTH]),
-                .rclk     (clk_i),
-                .ren_in   (rd_en),
-                .raddr_in (rd_slot),
-                .rdata_out(rd_lines[row][column*MACRO_WIDTH+:MACRO_WIDTH])
-            );
-          end else begin : g_32x46
-            fakeregfile_32x46 u_macro (
-                .wclk     (clk_i),
-                .wen_in   (wr_en),
-                .waddr_in (wr_slot),
-                .wdata_in (wr_line[column*MACRO_WIDTH+:MACRO_WIDTH]),
-                .wmask_in (wr_mask[column*MACRO_WIDTH+:MACRO_WIDTH]),
-                .rclk     (clk_i),
-                .ren_in   (rd_en),
-                .raddr_in (rd_slot),
-                .rdata_out(rd_lines[row][column*MACRO_WIDTH+:MACRO_WIDTH])
-            );
-          end
+      for (genvar column = 0; column < COLUMNS; column++) begin : g_column
+        if (KIND == 0) begin : g_128x64
+          fakeregfile_128x64 u_macro (
+              .wclk     (clk_i),
+              .wen_in   (wr_en),
+              .waddr_in (wr_slot),
+              .wdata_in (wr_line[column*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wmask_in (wr_mask[column*MACRO_WIDTH+:MACRO_WIDTH]),
+              .rclk     (clk_i),
+              .ren_in   (rd_en),
+              .raddr_in (rd_slot),
+              .rdata_out(rd_lines[row][column*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end else if (KIND == 1) begin : g_64x64
+          fakeregfile_64x64 u_macro (
+              .wclk     (clk_i),
+              .wen_in   (wr_en),
+              .waddr_in (wr_slot),
+              .wdata_in (wr_line[column*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wmask_in (wr_mask[column*MACRO_WIDTH+:MACRO_WIDTH]),
+              .rclk     (clk_i),
+              .ren_in   (rd_en),
+              .raddr_in (rd_slot),
+              .rdata_out(rd_lines[row][column*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end else begin : g_32x46
+          fakeregfile_32x46 u_macro (
+              .wclk     (clk_i),
+              .wen_in   (wr_en),
+              .waddr_in (wr_slot),
+              .wdata_in (wr_line[column*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wmask_in (wr_mask[column*MACRO_WIDTH+:MACRO_WIDTH]),
+              .rclk     (clk_i),
+              .ren_in   (rd_en),
+              .raddr_in (rd_slot),
+              .rdata_out(rd_lines[row][column*MACRO_WIDTH+:MACRO_WIDTH])
+          );
         end
-      end else begin : g_unused
-        assign rd_lines[row] = '0;
       end
     end
 
-    // output select
-    assign rd_line = rd_lines[rd_tile_q];
+    // output select, an and-or over the tile rows
+    for (genvar group = 0; group < SELECT_GROUPS; group++) begin : g_select
+      localparam int unsigned LOW = group * SELECT_GROUP_W;
+      localparam int unsigned BITS = (LINE_W - LOW < SELECT_GROUP_W) ? LINE_W - LOW : SELECT_GROUP_W;
+
+      logic [BITS-1:0] line;
+
+      always_comb begin
+        line = '0;
+        for (int unsigned row = 0; row < ROWS; row++) begin
+          line |= rd_lines[row][LOW+:BITS] & {BITS{rd_row_hot_q[group][row]}};
+        end
+      end
+
+      assign rd_line[LOW+:BITS] = line;
+    end
 
     always_comb begin
       rd_data_o = rd_line[WIDTH-1:0];

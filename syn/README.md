@@ -97,6 +97,20 @@ macro area, tiles it in depth and width, and packs narrow words several to a
 macro line through the write mask. A registered tile and lane select picks
 the output, so the read latency stays one cycle.
 
+The tile select is held one-hot, and every 32 bits of the macro line have
+their own copy of it, which drive an and-or over the tile rows. Each copy
+is an `hg_replica_reg`, a register module marked `keep_hierarchy`, because
+Yosys otherwise merges registers with equal inputs back into one. With a
+single select the stream counter RAM of `hg_mgmt` (4,096 x 192 bits on 32 x 3
+`fakeregfile_128x64`) had one register driving the whole 192-bit
+multiplexer tree, and pre-placement buffering built a chain of 49 buffers on
+it in `hg_top`, which failed setup by 336 ps. With the copies, no select
+register drives more than 32 multiplexer inputs. The change was checked with
+`make synth-unit UNIT=hg_mgmt` (see the README's timing table) and by a
+simulation, outside the test suite, of the mapped wrapper with the models
+below against the behavioral one at four sizes. `make synth` of the whole
+design was not run again after it.
+
 `rtl/common/hg_ram_2clk.sv` is the same wrapper with a write clock and a read
 clock. The register files time their write pins against `wclk` and their read
 pins and output against `rclk`, so the macros take the two clocks directly.
