@@ -75,7 +75,9 @@ module hg_overlap_harness
     timebus.stepped       = 1'b0;
   end
 
-  // No commit: the active bank has been in use for 2^30 cycles.
+  // No commit is pending and the active bank has been in use for 2^30
+  // cycles. Bank changes are left out to keep the proof short, and their
+  // timing is the reconfiguration proof's.
   hg_epoch_t epoch;
 
   always_comb begin
@@ -136,7 +138,9 @@ module hg_overlap_harness
     end
   end
 
-  // dispatcher under proof
+  // One dispatcher is enough, because the guard, walker, projection and
+  // slot service of a port read nothing of another port. The ports share
+  // only the time bus and the epoch, which are free here.
   /* verilator lint_off UNUSEDSIGNAL */
   logic         entry_req_ready;
   logic         entry_rsp_valid;
@@ -224,7 +228,6 @@ module hg_overlap_harness
 
 `ifdef FORMAL
   logic started_q = 1'b0;
-
   logic running_q;
 
   always_ff @(posedge clk_i) begin
@@ -291,7 +294,8 @@ module hg_overlap_harness
 
 `ifdef FORMAL
   // A resolution after a guarded commit, which p_entry_after_lower needs,
-  // was not reached by step 30 in ten minutes, so it is not covered here.
+  // is first reached at step 31, beyond the depth of the bounded task, so it
+  // is not covered here.
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       cover (lower_commit && guard_closed);

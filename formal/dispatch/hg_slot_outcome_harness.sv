@@ -146,15 +146,14 @@ module hg_slot_outcome_harness
     end
   end
 
-  // The watched frame from its enqueue: admission cycle, handle, the answer
-  // of its enqueue, whether it has left its slot and whether its fetch is
-  // done. An entry of its stream accepted after the enqueue, while the frame
-  // is in its slot, is marked as one of its own cycle or of a later one.
+  // The watched frame from its enqueue: admission cycle, handle, whether it
+  // has left its slot, and whether it is fetched or was refused at its
+  // enqueue. An entry of its stream accepted after the enqueue, while the
+  // frame is in its slot, is marked as one of its own cycle or a later one.
   logic                watch_stream_q;
   hg_cycle_num_t       watch_cycle_q;
   hg_cell_t            watch_handle_q;
   logic          [1:0] answer_q;
-  logic                watch_in_slot_q;
   logic                watch_out_q;
   logic                watch_done_q;
   logic                own_entry_q;
@@ -170,16 +169,15 @@ module hg_slot_outcome_harness
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      watching_q      <= 1'b0;
-      watch_stream_q  <= 1'b0;
-      watch_cycle_q   <= '0;
-      watch_handle_q  <= '0;
-      answer_q        <= '0;
-      watch_in_slot_q <= 1'b0;
-      watch_out_q     <= 1'b0;
-      watch_done_q    <= 1'b0;
-      own_entry_q     <= 1'b0;
-      later_entry_q   <= 1'b0;
+      watching_q     <= 1'b0;
+      watch_stream_q <= 1'b0;
+      watch_cycle_q  <= '0;
+      watch_handle_q <= '0;
+      answer_q       <= '0;
+      watch_out_q    <= 1'b0;
+      watch_done_q   <= 1'b0;
+      own_entry_q    <= 1'b0;
+      later_entry_q  <= 1'b0;
     end else begin
       answer_q <= {answer_q[0], watch_start};
       if (watch_start) begin
@@ -188,13 +186,11 @@ module hg_slot_outcome_harness
         watch_cycle_q  <= enq_target_i;
         watch_handle_q <= handle_q;
       end
-      if (answer_q[1] && enq_rsp_valid) begin
-        watch_in_slot_q <= !enq_refused;
-        if (enq_refused) watch_done_q <= 1'b1;
+      if (answer_q[1] && enq_rsp_valid && enq_refused) begin
+        watch_done_q <= 1'b1;
       end
       if (watch_taken) begin
-        watch_in_slot_q <= 1'b0;
-        watch_out_q     <= 1'b1;
+        watch_out_q <= 1'b1;
       end
       if (watch_fetched) begin
         watch_out_q  <= 1'b0;

@@ -341,8 +341,9 @@ module hg_table_walker
                && (loaded_q.bank != bank_q
                    || (loaded_q.placeholder ? !at_empty : !at_entry));
 
+  // a stop or a step withdraws the entry in the cycle it is seen
   assign entry_valid_o = state_q == WALK_RUN && result && result_due_q && !result_passed_q
-                      && !result_q.placeholder && !reload;
+                      && !result_q.placeholder && !reload && time_live;
   assign hand_over = entry_valid_o && entry_ready_i;
 
   always_comb begin
