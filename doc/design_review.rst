@@ -3,9 +3,9 @@ Design review
 
 Before any RTL was written, concrete cases were worked through the
 microarchitecture to find faults, and a second pass added the cases marked
-R2. Every finding that held is listed below with the fix taken and the test
-or run that covers it. Where the part is not built yet, the rule is in the
-specification and the case is in the test plan.
+R2. Cases marked R3 were found while the time-triggered, reconfiguration and
+synchronization units were built and proved. Every finding that held is listed
+below with the fix taken and the test or run that covers it.
 
 Severity is high for a lost, duplicated, late or corrupted frame or a hang,
 and medium for a budget or a target that could not be met as planned.
@@ -31,7 +31,10 @@ and medium for a budget or a target that could not be met as planned.
      - Dispatcher assertion ``a_start_after_lead``, egress assertion
        ``a_fetch_latency``, top-level tests ``tt_guard`` and ``tt_accuracy``
        (TT start error and no lower-class frame inside any entry's guard).
-       Overlap proof: not built yet.
+       ``make formal``: the guard arithmetic proved by k-induction
+       (``formal/dispatch/hg_guard.sby``) and the overlap property on one
+       dispatcher, bounded at depth 28 (``formal/dispatch/hg_overlap.sby``),
+       also run as SVA in every top-level test (``hg_tb_guard_check``).
    * - DR-02
      - A TT window closing after its dispatch offset let a frame miss its
        slot and leave one cycle late.
@@ -73,6 +76,9 @@ and medium for a budget or a target that could not be met as planned.
      - The commit point is the point of no return.
      - Top-level test ``reconfig_corners`` (loss of sync 500 ns before the
        commit point refused, 500 ns after it activated on every port).
+       ``make formal``: the epoch proof by k-induction
+       (``formal/reconfig/hg_reconfig.sby``), every port's epoch equal in
+       every cycle and a pending commit always activated.
    * - DR-07
      - The validator did not check the old table's last entry against the
        new table's first entry across the activation boundary.
@@ -193,3 +199,15 @@ and medium for a budget or a target that could not be met as planned.
        time, largest gap and launch error end by the next entry.
      - Top-level test ``tt_guard`` (64-byte sync frames of every lower class
        swept across each entry's guard in 3.1 ns steps).
+   * - R3-1
+     - A lower-class frame committed just before the commit point under the
+       old bank's guard could still be on the wire at the first entry of the
+       new bank, because the 4,096 ns activation margin was shorter than a
+       9,216-byte frame.
+     - high
+     - The activation margin is 12,288 ns, longer than the longest
+       lower-class frame plus the egress backlog, the fetch latency and the
+       lead.
+     - No test places a jumbo frame at the commit point yet (listed in the
+       known issues). ``reconfig_refusals`` checks the new margin's ``LATE``
+       and ``SHORT_CYCLE`` limits.

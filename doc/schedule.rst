@@ -487,7 +487,11 @@ Commit and activation
 ~~~~~~~~~~~~~~~~~~~~~
 
 A ``COMMIT`` command names the boundary cycle P in ``COMMIT_CYCLE``. Its
-commit point is 4,096 ns (the activation margin) before the start of cycle P.
+commit point is 12,288 ns (the activation margin) before the start of cycle P.
+The margin is longer than the wire time of the longest lower-class frame plus
+the egress backlog, the fetch latency and the dispatch lead, so every RC or BE
+frame committed under the old bank's guard has left the wire before the first
+entry of the new bank can be due.
 The command is evaluated with the time base as seen within three core cycles
 after the write is performed, and it is refused, without any other effect, by
 the first condition that holds in this order:
@@ -510,7 +514,7 @@ the first condition that holds in this order:
      - The shadow bank is not validated.
    * - 11
      - ``SHORT_CYCLE``
-     - The cluster cycle length is below 4,160 ns.
+     - The cluster cycle length is below 12,352 ns.
    * - 12
      - ``STEPPED``
      - The cycle position of the time base is not valid.
@@ -520,7 +524,7 @@ the first condition that holds in this order:
    * - 14
      - ``LATE``
      - The commit point is less than 64 ns ahead: P - N is 0 or less, or it
-       is 1 and x is L - 4,160 or more, where N is the current cycle number
+       is 1 and x is L - 12,352 or more, where N is the current cycle number
        and x the ns within it.
 
 Otherwise the commit is armed and the shadow bank is write-locked. An armed

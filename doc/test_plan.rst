@@ -137,7 +137,7 @@ the run.
        the model.
    * - ``reconfig_refusals``
      - Every commit refusal (``NOT_STARTED``, ``BUSY``, ``NOT_VALIDATED``,
-       ``SHORT_CYCLE`` at 4,159 ns and not at 4,160 ns, ``STEPPED`` at once
+       ``SHORT_CYCLE`` at 12,351 ns and not at 12,352 ns, ``STEPPED`` at once
        and while armed, ``UNSYNC``, ``LATE`` for the current, a past and the
        next cycle inside the margin, ``SYNC_LOST``), ``ABORT`` while armed,
        while pending and with nothing armed, and a stop while armed. Each
@@ -182,6 +182,15 @@ the run.
        coldstart with one at ``MIN_MASTERS`` 1. Register reset values, every
        state change and its interrupt, the ``GOOD`` and ``BAD`` counts, the
        short closes and every counter.
+   * - ``sync_checks``
+     - Two masters in coldstart, one 3 s ahead of the switch and one 3 s
+       behind, whose offsets must read 0x7FFF_FFFF and 0x8000_0000 in
+       ``SYNC_MASTER_OFFSET``. Then a ``TIME_SET`` with records reaching the
+       unit 2 and 5 us after it, which are counted as ``STEP`` and leave
+       ``SYNC_MASTER_ACCEPTED`` and ``SYNC_MASTER_OFFSET`` unchanged, and
+       records 12 and 13 us after it, which are accepted into the collection
+       that closes 40 us after the set. Readings, counts and every counter
+       against the model.
    * - ``sync_residence``
      - Sync frames in RC0, RC1, BE3 and BE0, untagged and with one or two
        tags, unicast and multicast, under line-rate BE load, and sync frames

@@ -11,7 +11,7 @@ TEST_FILELIST ?= $(HG_ROOT)/rtl/hg_top.f
 TESTS := forwarding registers buffer_exhaustion throughput_random throughput_mix host_min_size \
 	reset_core reset_tx reset_rx ecc_multicast table_full stream_update rc_policing be_rate timestamps \
 	line_rate_64 line_rate_69 multicast_all class_order stream_rewrite queue_ecc mac_errors tx_underrun \
-	host_tkeep reset_tx_last_beat sync_target sync_faulty sync_coldstart sync_residence \
+	host_tkeep reset_tx_last_beat sync_target sync_faulty sync_coldstart sync_checks sync_residence \
 	tt_accuracy tt_guard tt_gap_drop tt_late_full_empty tt_window_wrap \
 	reconfig_target reconfig_corners reconfig_refusals
 
@@ -25,6 +25,7 @@ timestamps_ARGS := +CORE_PPM=80
 sync_target_ARGS := +CORE_PPM=95 +BUDGET=5000000
 sync_faulty_ARGS := +CORE_PPM=-70
 sync_coldstart_ARGS := +CORE_PPM=40
+sync_checks_ARGS := +CORE_PPM=-60
 sync_residence_ARGS := +CORE_PPM=-100
 
 # 110 integration cycles of 50 us take about 6.5 CPU minutes

@@ -1,5 +1,5 @@
-localparam int unsigned RcMarginNs = 4096;
-localparam int unsigned RcLateNs = 4160;
+localparam int unsigned RcMarginNs = 12288;
+localparam int unsigned RcLateNs = 12352;
 localparam int unsigned RcRetireNs = 16384;
 
 localparam int SchedResultNone = 0;

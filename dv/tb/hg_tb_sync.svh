@@ -335,6 +335,11 @@ class hg_sync_tests;
   int           target_misses;
   int           mismatches;
 
+  // bounds of the core cycle in which the last TIME_SET took effect
+  bit           step_written;
+  realtime      step_first;
+  realtime      step_last;
+
   function new(hg_tests base);
     tests = base;
     env   = base.env;
@@ -523,6 +528,56 @@ class hg_sync_tests;
     ));
   endfunction
 
+  // a record reaches the unit after the frame's last byte and within the admission bound plus
+  // the record queues, and a frame that may reach it on either side of the window's end is an
+  // error of the test
+  function bit inside_step_window(hg_sync_frame frame);
+    realtime reach_first;
+    realtime reach_last;
+    if (!step_written) return 1'b0;
+    reach_first = frame.start_time + real'(frame.data.size() + 8) * 800.0;
+    reach_last  = reach_first + 512000.0 + 40.0 * env.model.core_period;
+    if (reach_last - step_first < 8192000.0) return 1'b1;
+    if (reach_first - step_last >= 8192000.0) return 1'b0;
+    tb_error($sformatf("sync frame %0d reaches the unit at the end of the step window", frame.id));
+    return 1'b0;
+  endfunction
+
+  // the record checks in their specified order
+  function hg_sync_verdict_e check_record(hg_sync_frame frame, longint offset, longint cycle,
+                                          bit past_coldstart, bit holds[SyncMasters]);
+    int id = frame.data[frame.payload+1] % 8;
+    if (inside_step_window(frame)) return DropStep;
+    if (frame.malformed) return DropMalformed;
+    if (!sync.enable_id[id] || sync.config_port[id] != frame.master.port
+        || sync.config_stream[id] != frame.master.stream)
+      return DropSource;
+    if (past_coldstart && frame.int_cycle != 32'(cycle)) return DropCycle;
+    if (past_coldstart && (offset > longint'(sync.window) || offset < -longint'(sync.window)))
+      return DropWindow;
+    if (holds[id]) return DropDuplicate;
+    return Accepted;
+  endfunction
+
+  // a saturated offset must read exactly
+  task check_master_offset(int id, longint offset, string when);
+    bit [31:0] value;
+    longint expected = hg_sync_model::saturate32(offset);
+    longint seen;
+    env.bus.read(reg_sync_master(id, 3), value);
+    seen = longint'(signed'(value));
+    if (expected != offset ? seen != expected : seen - expected > 8 || expected - seen > 8)
+      mismatch($sformatf(
+               "%s: SYNC_MASTER_OFFSET %0d is 0x%08x (%0d), model %0d, saturated 0x%08x",
+               when,
+               id,
+               value,
+               seen,
+               offset,
+               32'(expected)
+               ));
+  endtask
+
   // checks every record of one master cycle in arrival order, then the close
   task judge_cycle(longint cycle, longint unsigned measured, realtime measured_at, bit check_rate);
     longint readings[$];
@@ -547,15 +602,7 @@ class hg_sync_tests;
       if (!frame.sent) continue;
       offset = reading(frame, measured, measured_at);
       id = field % 8;
-      if (frame.malformed) verdict = DropMalformed;
-      else if (!sync.enable_id[id] || sync.config_port[id] != frame.master.port
-               || sync.config_stream[id] != frame.master.stream)
-        verdict = DropSource;
-      else if (past_coldstart && frame.int_cycle != 32'(cycle)) verdict = DropCycle;
-      else if (past_coldstart && (offset > longint'(sync.window) || offset < -longint'(sync.window)))
-        verdict = DropWindow;
-      else if (holds[id]) verdict = DropDuplicate;
-      else verdict = Accepted;
+      verdict = check_record(frame, offset, cycle, past_coldstart, holds);
       sync.verdicts[verdict]++;
       if (verdict != Accepted) continue;
       holds[id] = 1'b1;
@@ -591,16 +638,7 @@ class hg_sync_tests;
     end
     foreach (holds[id]) begin
       if (!holds[id]) continue;
-      env.bus.read(reg_sync_master(id, 3), value);
-      if (longint'(signed'(value)) - sync.last_offset[id] > 8
-          || sync.last_offset[id] - longint'(signed'(value)) > 8)
-        mismatch($sformatf(
-                 "cycle %0d: SYNC_MASTER_OFFSET %0d is %0d, model %0d",
-                 cycle,
-                 id,
-                 signed'(value),
-                 sync.last_offset[id]
-                 ));
+      check_master_offset(id, sync.last_offset[id], $sformatf("cycle %0d", cycle));
     end
     sync.close(usable, o8);
     if ($test$plusargs("TRACE_SYNC"))
@@ -971,6 +1009,132 @@ class hg_sync_tests;
         sync.short_closes
     );
     tests.finish_and_check('{300, 301, 302, 303, 304});
+  endtask
+
+  // the set takes effect a few core cycles after the write of the high word
+  task set_time(bit [63:0] target);
+    env.bus.write(RegTimeSetLo, target[31:0]);
+    step_first = $realtime;
+    env.bus.write(RegTimeSetHi, target[63:32]);
+    step_last = $realtime + 20.0 * env.model.core_period;
+    step_written = 1'b1;
+  endtask
+
+  function hg_sync_frame send_at(hg_sync_master master, longint cycle, realtime arrival);
+    hg_sync_frame frame = make_sync(
+        stream_mac(master.stream), master.port, master.id, 32'(cycle), 64'h0, -1, -1, 72
+    );
+    frame.master = master;
+    frame.not_before = arrival - master.link_ns * 1000.0;
+    cycle_frames[cycle].push_back(frame);
+    env.drivers[master.port].send(frame);
+    return frame;
+  endfunction
+
+  task run_sync_checks();
+    longint cycle;
+    longint unsigned ns;
+    realtime sampled;
+    bit [31:0] value;
+    hg_sync_frame early[$];
+    real bias[2] = '{3.0e9, -3.0e9};
+    longint extreme[2];
+    longint shown[2];
+    int unsigned steps_before;
+    int unsigned accepted_before[SyncMasters];
+
+    // two masters stay below MIN_MASTERS, so no close steps the time
+    for (int id = 0; id < 2; id++) begin
+      hg_sync_master master = new(
+          sync, id, id + 5, 300 + id, 60.0 - 110.0 * id, 400.0 + 350.0 * id, 1200 + 500 * id
+      );
+      master.bias_ns = bias[id];
+      add_master(master);
+    end
+    start_switch_ahead();
+    enable_sync(cycle);
+
+    // masters 3 s ahead and 3 s behind the switch
+    for (int index = 0; index < 2; index++) begin
+      plan_cycle(cycle);
+      wait_phase(cycle, 6500.0);
+      env.api.read_time(ns, sampled);
+      wait_phase(cycle, 40000.0);
+      judge_cycle(cycle, ns, sampled, 1'b1);
+      cycle++;
+    end
+    extreme = '{sync.last_offset[0], sync.last_offset[1]};
+    foreach (extreme[id]) shown[id] = hg_sync_model::saturate32(extreme[id]);
+    if (sync.accepted[0] != 2 || sync.accepted[1] != 2
+        || extreme[0] < 64'sh8000_0000 || extreme[1] >= -64'sh8000_0000)
+      tb_error("the model accepted no offset beyond 32 bits from each master");
+
+    // a set 20 us into a master cycle brings the switch to the masters' time, so the next
+    // close comes 40 us after it
+    sync.masters[0].bias_ns = 650.0;
+    sync.masters[1].bias_ns = -420.0;
+    steps_before = sync.verdicts[DropStep];
+    accepted_before = sync.accepted;
+    wait_phase(cycle, 20000.0);
+    set_time(64'(cycle * sync.cycle_len + 20000));
+    #(20.0 * env.model.core_period);
+    env.api.calibrate_time();
+    early.push_back(send_at(sync.masters[0], cycle, step_first + 2000000.0));
+    early.push_back(send_at(sync.masters[1], cycle, step_first + 5000000.0));
+    void'(send_at(sync.masters[0], cycle, step_first + 12000000.0));
+    void'(send_at(sync.masters[1], cycle, step_first + 13000000.0));
+
+    // the early records are ignored as they arrive
+    #(step_first + 8000000.0 - $realtime);
+    begin
+      bit holds[SyncMasters] = '{default: 1'b0};
+      int unsigned steps = sync.verdicts[DropStep];
+      int unsigned accepted[SyncMasters] = sync.accepted;
+      longint offsets[SyncMasters] = sync.last_offset;
+      bit past_coldstart = sync.state == SyncIntegrating || sync.state == SyncSynchronized;
+      foreach (early[i]) begin
+        int id = early[i].master.id;
+        longint offset = reading(early[i], longint'(env.model.ns_origin), env.model.time_origin);
+        hg_sync_verdict_e verdict = check_record(early[i], offset, cycle, past_coldstart, holds);
+        if (verdict == DropStep) steps++;
+        if (verdict != Accepted) continue;
+        holds[id] = 1'b1;
+        accepted[id]++;
+        offsets[id] = offset;
+      end
+      env.bus.read(RegSyncDropStep, value);
+      if (value != steps)
+        mismatch($sformatf("SYNC_DROP_STEP %0d after the set, model %0d", value, steps));
+      for (int id = 0; id < 2; id++) begin
+        env.bus.read(reg_sync_master(id, 2), value);
+        if (value != accepted[id])
+          mismatch($sformatf(
+                   "SYNC_MASTER_ACCEPTED %0d: %0d after the set, model %0d", id, value, accepted[id]
+                   ));
+        check_master_offset(id, offsets[id], "after the set");
+      end
+    end
+
+    // the later records join the collection that closes 40 us after the set
+    wait_phase(cycle + 1, 20000.0);
+    judge_cycle(cycle, longint'(env.model.ns_origin), env.model.time_origin, 1'b1);
+    if (sync.verdicts[DropStep] - steps_before != 2 || sync.accepted[0] - accepted_before[0] != 1
+        || sync.accepted[1] - accepted_before[1] != 1)
+      tb_error("the model did not ignore exactly the two early records");
+    check_sync_counters();
+    tests.finish_and_check('{300, 301});
+    tests.results = $sformatf(
+        {
+          "offsets %0d and %0d ns shown as 0x%08x and 0x%08x; after a TIME_SET records at 2 and ",
+          "5 us counted as STEP, records at 12 and 13 us accepted with offsets %0d and %0d ns"
+        },
+        extreme[0],
+        extreme[1],
+        32'(shown[0]),
+        32'(shown[1]),
+        sync.last_offset[0],
+        sync.last_offset[1]
+    );
   endtask
 
   // sync frames forwarded under load: each leaves with its correction raised by its

@@ -1557,6 +1557,10 @@ class hg_test_runner;
         hg_sync_tests cases = new(tests);
         cases.run_sync_coldstart();
       end
+      "sync_checks": begin
+        hg_sync_tests cases = new(tests);
+        cases.run_sync_checks();
+      end
       "sync_residence": begin
         hg_sync_tests cases = new(tests);
         cases.run_sync_residence();

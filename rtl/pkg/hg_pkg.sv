@@ -48,7 +48,7 @@ package hg_pkg;
   localparam int unsigned HG_DISPATCH_LEAD_NS = 256;
   localparam int unsigned HG_ADMISSION_LATENCY_NS = 512;
   localparam int unsigned HG_LAUNCH_ERROR_NS = 8;
-  localparam int unsigned HG_ACTIVATION_MARGIN_NS = 4096;
+  localparam int unsigned HG_ACTIVATION_MARGIN_NS = 12288;
   localparam int unsigned HG_RETIRE_NS = 16384;
 
   // synchronization
