@@ -1,24 +1,33 @@
 # Hinge-TTE
 
-Hinge-TTE is an eight-port 10 Gb/s Ethernet switch block for a time-triggered
-network, written in SystemVerilog for a 575 MHz core clock in ASAP7. Frames are
-stored and forwarded through a shared 512 KiB cell buffer protected by SECDED,
-classified by exact match on destination address and VLAN ID, policed at
-admission, and sent from per-port RC and BE queues. The block is configured
-through AXI4-Lite and exchanges management frames with a host over
-AXI4-Stream.
+Hinge-TTE is an eight-port 10 Gb/s time-triggered Ethernet switch block,
+written in SystemVerilog for a 575 MHz core clock in ASAP7. Frames are stored
+and forwarded through a shared 512 KiB cell buffer protected by SECDED,
+classified by exact match on destination address and VLAN ID, and policed at
+admission. Each egress port sends its scheduled (TT) frames at offsets from a
+cyclic dispatch table in synchronized time and fills the time between them
+with rate-constrained (RC) and best-effort (BE) frames, using guard bands so
+that no lower-class frame delays a TT slot. The switch keeps its time
+synchronized to up to eight sync masters, tolerating one faulty master, acts
+as a transparent clock for the sync frames it forwards, and swaps its
+schedule on every port in the same cluster cycle after validating it in
+hardware. The block is configured through AXI4-Lite and exchanges management
+frames with a host over AXI4-Stream.
 
 ```
  XGMII rx[8] --> MAC rx --gray FIFO--> ingress port[9] --> classifier --> stream table
- host AXI-S in ------------------------^     |  beats          |
-                                             v                 v
+ host AXI-S in ------------------------^     |  beats, sync    |       (two banks)
+                                             |  records        v
                                      buffer manager <---- admission (policer, enqueue)
                                      (cells, links,            |
                                       free lists, refcounts)   v
                                              ^            queue manager (RC/BE FIFOs, TT slots)
                                              |                 |
- XGMII tx[8] <-- MAC tx <--gray FIFO-- egress port[9] <-- dispatcher[9] <-- time base
- host AXI-S out <--------------------------^
+ XGMII tx[8] <-- MAC tx <--gray FIFO-- egress port[9] <-- dispatcher[9] <-- dispatch tables
+ host AXI-S out <--------------------------^   (editor)        ^            (two banks)
+                                                               |
+                              sync unit --> time base --> reconfiguration controller
+                                                               (validator, epochs)
  AXI4-Lite <--> management (registers, indirect tables, counters, ECC logs, interrupts)
 ```
 
@@ -27,9 +36,11 @@ AXI4-Stream.
 - Eight XGMII ports (64-bit data, 8 control bits, single data rate) with
   start on lane 0 or 4, FCS check and generation, runt, oversize and code
   error detection, deficit idle count, 3.2 ns ingress and egress timestamps,
-  and gray-pointer FIFOs whose two sides restart together after a reset of
-  either clock domain.
-- AXI4-Stream host input and output, 64 bits, with padding of short frames.
+  launch-time hold for tagged frames, transmit underrun ended with an error
+  character, and gray-pointer FIFOs whose two sides restart together after a
+  reset of either clock domain.
+- AXI4-Stream host input and output, 64 bits, with padding of short frames
+  and frames with a malformed `tkeep` dropped.
 - Two-way cuckoo classifier, 2 x 512 buckets of four entries, one lookup per
   core cycle, with an insertion engine that moves up to 16 entries while
   lookups continue and refuses a full-table insertion without side effects.
@@ -37,13 +48,28 @@ AXI4-Stream.
   synchronization checks, RC policing by virtual scheduling, per-port BE
   token buckets and buffer admission per port and class, every drop counted.
 - Buffer of 8,192 cells of 64 bytes with four free lists, duplicated SECDED
-  cell links repaired from each other, reference counts for up to nine
-  destinations and per port and class reserved shares and shared thresholds.
+  cell links repaired from each other and written back when corrected,
+  reference counts for up to nine destinations and per port and class
+  reserved shares and shared thresholds.
 - Two RC and six BE queues per port with SECDED queue links, strict priority
-  with deficit round robin on the two lowest classes, and a wire projection
-  that bounds every launch.
-- Time base with 64.32 ns synchronized time in carry-save form, continuous
-  time, cluster cycles and a time bridge to every clock domain.
+  with deficit round robin on the two lowest classes, and a two-frame TT slot
+  per stream and port.
+- Time-triggered dispatch: per port two banks of 1,024 entries, a table walker
+  that handles each entry 256 ns ahead of its time, late, empty and full slots
+  counted, a guard that keeps every RC and BE frame clear of the next entry,
+  a drop of lower-class frames that fit no gap of the table, and a scrubber
+  for frames of streams no longer routed.
+- Reconfiguration: a hardware validator (sorted offsets, spacing, windows
+  against entries, routing, the transition between banks), commits at a named
+  cluster cycle with refusal codes and abort, and one epoch flip seen by every
+  port in the same core cycle.
+- Synchronization: sync frames on EtherType 0x88B5, one reading per master and
+  integration cycle from its configured port and stream, a fault-tolerant
+  average without a divide, a PI rate servo, coldstart, integrating,
+  synchronized and loss-of-sync states, and a one-step transparent clock on
+  continuous time.
+- Time base with 64.32 ns synchronized time, continuous time, cluster cycles,
+  held steps during a commit and a time bridge to every clock domain.
 - AXI4-Lite registers, indirect table access with read-back, 64-bit counters
   per port, reason and stream, ECC logs with error injection, and a level
   interrupt. The register map is in `sw/hg_regs.h`.
@@ -63,8 +89,11 @@ AXI4-Stream.
 
 `bash .ci/run` installs what the flow needs (tshark, ccache and rsync from
 Debian, scapy from PyPI) and runs `make ci`, which is `make lint elab test
-mutants`. On an 8-core machine it took about 21 minutes, most of it in the
-mutant runs.
+mutants`. On an 8-core machine it took about CI_MINUTES minutes. `make formal`
+and `make coverage` are not part of `make ci`, because together they would
+more than double its time (the cuckoo proof alone takes 25 to 30 minutes and
+coverage about 25 minutes on 8 cores). Both were run outside CI, with the
+results below.
 
 | Target | What it does |
 |---|---|
@@ -73,61 +102,88 @@ mutant runs.
 | `make test` | Unit testbenches and every top-level test |
 | `make formal` | SymbiYosys proofs |
 | `make mutants` | Planted one-line faults, each run against its test |
+| `make coverage` | Line and branch coverage of `rtl/` over every test, and the test plan's cover points |
+| `make synth`, `make synth-unit UNIT=<unit>` | OpenROAD flow synthesis and timing, whole design or one unit |
 
 ## Measured results
 
-Figures come from `make test` on seed 1 (the results line of each named test)
-and from `make synth-unit` at the slow corner. Targets are the requirements'.
+Figures come from `make test` on seed 1 (the results line of each named test),
+from `make coverage`, `make mutants` and from `make synth-unit` at the slow
+corner. Targets are the requirements'.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
+| TT start at the XGMII against its scheduled time, 3,000 TT frames on all ports with BE at line rate, core clock 100 ppm off | within 6.4 ns | -4.71 to +0.71 ns | `make test-tt_accuracy` |
+| Switch time against the correct masters' midpoint from the tenth 50 us integration cycle, four masters at up to 100 ppm and one faulty | within 20 ns | worst -5.9 ns over 110 cycles | `make test-sync_target` |
+| Reconfiguration, 20 commits among three schedules under full load | no TT frame of a shared stream lost, duplicated or outside its window | 308 frames sent, 0 lost, 0 unexpected, 0 away from their entry time | `make test-reconfig_target` |
 | Best-effort loss at full load, random 64 to 1,518-byte frames | none lost | 0 of 1,734 frames lost, 9.69 to 9.80 Gb/s per port | `make test-throughput_random` |
 | Best-effort loss at full load, 64 and 9,216-byte mix | none lost | 0 of 512 frames lost, 9.84 to 9.97 Gb/s per port | `make test-throughput_mix` |
 | 64-byte frames on all eight ports | line rate | 14.865 to 14.881 Mframes/s per port, none lost | `make test-line_rate_64` |
-| 69-byte frames on all eight ports | line rate | 14.029 to 14.046 Mframes/s per port, none lost | `make test-line_rate_69` |
-| Ingress timestamp error, links drifting by ppm | within 5.2 ns | -5.22 to -2.92 ns | `make test-timestamps` |
-| TT dispatch accuracy | within 6.4 ns | not measured, TT dispatch not built | none |
-| Synchronization to the masters' midpoint | within 20 ns | not measured, synchronization not built | none |
-| Reconfiguration, 20 commits under load | no TT frame lost | not measured, reconfiguration not built | none |
+| 69-byte frames on all eight ports | line rate | 14.032 to 14.046 Mframes/s per port, none lost | `make test-line_rate_69` |
+| Ingress timestamp error, links drifting by ppm | within 5.2 ns | +0.79 to +3.08 ns | `make test-timestamps` |
+| Residence time added to forwarded sync frames under load, time set while queued | within 6.4 ns | worst +3.14 ns | `make test-sync_residence` |
 | Core clock, post-synthesis, per unit | 575 MHz | see the timing table below | `make synth-unit UNIT=...` |
-| Planted one-line faults caught | 30, at most two waived | 26 killed, 1 proved equivalent by eqy, 3 waived | `make mutants` |
+| Planted one-line faults caught | 30, at most two waived | 43 rows: 39 killed, 1 proved equivalent by eqy, 3 waived | `make mutants` |
+| RTL lines and branches run by all tests, and the test plan's cover points | 90% of lines and of branches, every cover point | 98.4% of lines, 97.8% of branches, 40 of 41 cover points (`LATE_LAUNCH` is never counted) | `make coverage` |
 
-Worst setup slack at the slow corner after synthesis and pre-placement
-buffering, per unit (`make synth-unit UNIT=<unit>`). The slack of a unit
-alone includes its ports at 20% of the period each way. The full design has not
-been synthesized as a whole (`make synth`), and no layout has been run.
+Worst slack per unit after synthesis and pre-placement buffering, every unit
+at its production size (`make synth-unit UNIT=<unit>`). Setup is timed at the
+slow corner and hold at the fast corner, with ideal clocks. The slack of a
+unit alone includes its ports at 20% of the period each way. Area counts
+standard cells and register-file macros.
 
-| Unit | Cells, or the size run | Worst slack (ps) |
-|---|---|---|
-| hg_dispatch | 5,963 | 144 |
-| hg_time_base | 13,641 | 437 |
-| hg_egress_port | 10,536 | 743 |
-| hg_ingress_port | 31,874 | 616 |
-| hg_policer | 27,731 | 52 |
-| hg_queue_manager | 165,713 | 483 |
-| hg_mgmt | 71,789 | 438 |
-| hg_mac | 72,416 | 936 |
-| hg_classifier | full size | 588 |
-| hg_buffer_manager | at 512 cells | 165 |
+| Unit | Cells | Register files | Area (um2) | Setup slack (ps) | Hold slack (ps) |
+|---|---|---|---|---|---|
+| hg_dispatch | 18,310 | 16 | 7,301 | 170 | 2 |
+| hg_time_base | 14,125 | 0 | 2,223 | 445 | 21 |
+| hg_sync | 33,777 | 0 | 4,624 | 196 | 21 |
+| hg_reconfig | 22,530 | 16 | 7,483 | 365 | 21 |
+| hg_egress_port | 21,106 | 0 | 2,915 | 411 | 23 |
+| hg_ingress_port | 28,926 | 15 | 5,630 | 418 | 2 |
+| hg_policer | 36,463 | 32 | 13,642 | 158 | 21 |
+| hg_queue_manager | 165,713 | 1,088 | 316,155 | 483 | 2 |
+| hg_mgmt | 65,321 | 104 | 37,371 | 503 | 11 |
+| hg_mac | 9,068 | 8 | 1,931 | 1,042 | -26 |
+| hg_classifier | 53,371 | 232 | 69,631 | 725 | 21 |
+| hg_buffer_manager | 161,010 | 836 | 246,173 | 150 | 2 |
+| hg_top (`make synth`) | 1,225,276 | 2,580 | 830,268 | -336 | -21 |
+
+The negative hold figures are flops that drive an output port directly
+(`rx_count_gray_o` of hg_mac, the XGMII transmit pins of hg_top) against the
+ports' minimum output delay of -1% of the period. Hold is repaired after
+clock tree synthesis, which has not been run.
+
+The hg_top row was measured before the change to the RAM wrapper described
+next. Its worst path ran from the read tile select of the stream counter RAM
+in hg_mgmt to `high_base_q` (-336 ps), through 49 buffers that pre-placement
+buffering put in series on the select's multiplexer tree. The wrapper now
+keeps a copy of the one-hot tile select for every 32 bits of a macro line,
+so no select register drives more than 32 multiplexer inputs (see the RAMs
+section of `syn/README.md`). In hg_mgmt alone the worst path through this
+select went from 622 to 777 ps of slack, with 2 buffers in series instead of
+20, and the hg_mgmt row is from that run. `make synth` was not run again
+after the change, so it is not known whether the whole design now meets
+575 MHz. It took 78 minutes on two cores of a loaded machine, with 4.8 GB
+peak memory in synthesis and about 8 GB in the timing step. The first six
+rows of the table were measured later than the hg_top row, on newer sources.
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| Time-triggered dispatch (dispatch tables, guard bands, TT slot service) | Not built yet. TT frames are admitted into their slots but no dispatcher sends them. The dispatch accuracy target is not measured. |
-| Synchronization to sync masters and the transparent clock | Not built yet. With `SYNC_ENABLE` set the time base never reports synchronized, so TT frames are dropped as `TT_UNSYNC`. Sync frames are forwarded without correction. The synchronization target is not measured. |
-| Reconfiguration controller and validator | Not built yet. The active bank is chosen by register only. The reconfiguration target is not measured. |
-| TT target cycle | Admission targets the cycle after arrival until the validator rules exist. |
-| Proofs of epoch atomicity, no lower-class overlap of a TT slot and TT frames sent in their slot | Not written, because the units they cover are not built. |
-| `make coverage` | Not built yet. |
-| `make synth` on the whole design and `make pnr` | Not run. Units were synthesized one at a time; the buffer manager only at 512 cells. |
-| Buffer manager timing at full size | Synthesized at 512 cells only, where its logic is the same but the RAM buffer trees and the reference-count macro read are smaller. |
-| Bounded proofs | The buffer conservation check reaches depth 29 (about 12 cycles after the initialization sweep) and the cuckoo check depth 32 with 16 key values. Neither is a full proof. |
+| `make synth` on the whole design | Failed setup by 336 ps on one high-fanout RAM read select in hg_mgmt (see the timing table). The select has since been replicated, but the whole design has not been synthesized again. |
+| `make pnr` | Not run. |
+| Hold at output ports | -21 ps (hg_top) and -26 ps (hg_mac) on flops that drive an output port directly, after synthesis with ideal clocks. Not repaired, because clock tree synthesis has not been run. |
+| `make formal` and `make coverage` in CI | Not part of `make ci`, because they would more than double its time. Both were run outside CI. |
+| Bounded proofs | The buffer conservation check reaches depth 29, the cuckoo check depth 32 with 16 key values, the TT overlap check depth 28 and the TT slot check depth 16. Only the guard arithmetic and the epoch properties are proved by k-induction. At depth 28 the overlap check's end-to-end property is not yet reachable (a depth-32 run passed once, in 17 minutes). Time steps, commits and table writes are outside the dispatch proofs. |
+| Commit point and long lower-class frames | The activation margin was raised to 12,288 ns so that a frame committed under the old bank's guard leaves the wire before the new bank's first entry (design review R3-1). No test places a jumbo frame at the commit point. |
+| Lower-class frames before a start | Frames committed before the schedule starts are not guarded, so an entry within about 7.4 us of the start can launch late (specified). |
+| Sync frames that start late | A sync frame counted `LATE_LAUNCH` carries the residence time of its launch time, so its correction is short by the lateness. |
+| Synchronization settings changes | For about 70 core cycles after a write of `SYNC_CYCLE_LEN` or `SYNC_CLOSE_DELAY`, records are checked against the old collection number. A host sync frame paused for more than 8 us inside the frame across a step can give a wrong reading. |
+| Reconfiguration races not tested | A stream write still running when `COMMIT` is performed, `ABORT` in the commit-point cycle, `VALIDATE` while an entry command is busy, and a frame arriving just before a boundary but reaching the core after it are covered by unit benches or a trial bench only, not by a top-level test. A stream record write that completes more than about 4 us after it starts (only under a lookup in every cycle) could land in a bank whose commit is already pending. |
 | Queue link double-bit errors | The discarded frames' cells and their admission charge are lost until the next core reset and are not included in `LOST_CELLS`, because the buffer cannot know them. Other copies of a multicast frame in the discarded queue keep its cells too. |
-| Correctable cell-link errors | Corrected on read but not written back. |
-| Ingress timestamp bound | The measured error reaches -5.22 ns against the 5.2 ns bound, within the test's allowance of one core cycle for reading the time. |
-| Area | The ingress ports keep per-frame FIFOs and time snapshots in flops (about 50,000 flops for nine ports), and the queue manager maps onto about 1,100 register-file macros. Neither has been optimized. |
-| Host input | `tkeep` must be contiguous from byte 0 with a non-empty last beat. This is asserted, not handled. |
-| Transmit underrun | Asserted never to happen. If it did, the frame would end with an error character but be counted as `SENT`. |
-| Mutants | Three survivors are waived with reasons in `dv/mutants/mutants.tsv`, one more than the requirements allow. M05 and M06 are believed equivalent but eqy cannot prove them, and M17 still needs a test that cuts a frame in its last beat. |
-| File size | `hg_egress_port.sv` and `hg_regfile.sv` are longer than the 600-line guide. |
+| Area | The ingress ports keep their time snapshots and the per-frame FIFOs under 1,024 bits in flops. Register files are most of the area: 1,088 in the queue manager and 836 in the buffer manager. The areas are those of the PDK's fake register-file views. |
+| Mutants | Three survivors are waived with reasons in `dv/mutants/mutants.tsv`, one more than the requirements allow. M05 and M06 are believed equivalent but eqy reports their registers unequal. M43 (the TT walker's generation count on a reload) is believed to have no effect, because a reload happens at least 12,288 ns before the entry it affects is due, but no test or proof shows it. Row M26 left the table because the admission change removed its line. |
+| `make coverage` cover point | The egress `LATE_LAUNCH` kind is counted by no test since the egress wire estimate counts a launch-tagged frame down from its launch, so `make coverage` fails on that cover point. A test that makes a launch late on purpose is still needed. |
+| Coverage exclusions | Function bodies that return from inside an `if` or `case` are excluded, because Verilator 5.052 counts none of their arms, so misses inside them are hidden. |
+| File size | `hg_top.sv` has about 820 lines of instances and wiring, and `hg_ingress_port.sv` about 620 lines of logic, above the 600-line guide. |
