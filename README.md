@@ -89,11 +89,10 @@ frames with a host over AXI4-Stream.
 
 `bash .ci/run` installs what the flow needs (tshark, ccache and rsync from
 Debian, scapy from PyPI) and runs `make ci`, which is `make lint elab test
-mutants`. On an 8-core machine it took about CI_MINUTES minutes. `make formal`
+mutants`. On an 8-core machine it took about 32 minutes. `make formal`
 and `make coverage` are not part of `make ci`, because together they would
-more than double its time (the cuckoo proof alone takes 25 to 30 minutes and
-coverage about 25 minutes on 8 cores). Both were run outside CI, with the
-results below.
+about double its time (25 minutes each on the same machine). Both were run
+outside CI on the final sources, with the results below.
 
 | Target | What it does |
 |---|---|
@@ -125,6 +124,17 @@ corner. Targets are the requirements'.
 | Core clock, post-synthesis, per unit | 575 MHz | see the timing table below | `make synth-unit UNIT=...` |
 | Planted one-line faults caught | 30, at most two waived | 43 rows: 39 killed, 1 proved equivalent by eqy, 3 waived | `make mutants` |
 | RTL lines and branches run by all tests, and the test plan's cover points | 90% of lines and of branches, every cover point | 98.4% of lines, 97.8% of branches, 40 of 41 cover points (`LATE_LAUNCH` is never counted) | `make coverage` |
+
+Proofs from `make formal` (SymbiYosys), each at the reduced size given in
+its `.sby` file. The whole target passed on the final sources in 25 minutes:
+
+| Property | Result |
+|---|---|
+| Cell and reference-count conservation (buffer) | bounded, passes to depth 29 |
+| A cuckoo move never hides a present key | bounded, passes to depth 32 (13 minutes) |
+| Epoch atomicity across ports, a pending commit always activates | proved by k-induction at depth 12, two ports |
+| No lower-class frame overlaps a TT slot | guard arithmetic proved by k-induction; the overlap property on one dispatcher with 8-entry tables bounded, passes to depth 28 (to depth 20 with the dispatcher's own invariants) |
+| Every admitted TT frame sent in its slot or counted late within one cycle | bounded, passes to depth 18 (slot pipeline) and depth 16 (slot pipeline and slot service, two streams) |
 
 Worst slack per unit after synthesis and pre-placement buffering, every unit
 at its production size (`make synth-unit UNIT=<unit>`). Setup is timed at the
