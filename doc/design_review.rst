@@ -4,7 +4,8 @@ Design review
 Before any RTL was written, concrete cases were worked through the
 microarchitecture to find faults, and a second pass added the cases marked
 R2. Cases marked R3 were found while the time-triggered, reconfiguration and
-synchronization units were built and proved. Every finding that held is listed
+synchronization units were built and proved, and cases marked R4 in a code
+review of the release. Every finding that held is listed
 below with the fix taken and the test or run that covers it.
 
 Severity is high for a lost, duplicated, late or corrupted frame or a hang,
@@ -208,6 +209,40 @@ and medium for a budget or a target that could not be met as planned.
      - The activation margin is 12,288 ns, longer than the longest
        lower-class frame plus the egress backlog, the fetch latency and the
        lead.
-     - No test places a jumbo frame at the commit point yet (listed in the
-       known issues). ``reconfig_refusals`` checks the new margin's ``LATE``
-       and ``SHORT_CYCLE`` limits.
+     - Top-level test ``reconfig_jumbo_commit`` (a 9,216-byte BE frame
+       committed just before the commit point, the new bank's first entry at
+       offset 0). ``reconfig_refusals`` checks the new margin's ``LATE`` and
+       ``SHORT_CYCLE`` limits.
+   * - R4-1
+     - A stream record write held back by lookups could complete after the
+       commit point and change a bank whose commit was already pending. A
+       validation started while the write was in progress could complete
+       ahead of it and let the commit arm.
+     - high
+     - A ``COMMIT`` performed while a write of the shadow bank is in progress
+       is refused as ``WRITE_PENDING``, and ``VALIDATE`` completes with SLVERR
+       while a ``STREAM_WRITE`` is in progress.
+     - Top-level test ``reconfig_races`` (``COMMIT`` and ``VALIDATE`` during a
+       ``STREAM_WRITE`` held back by lookups, and during an entry write).
+       Commit controller assertion ``a_commit_shadow_quiet``.
+   * - R4-2
+     - The outcome of an ``ABORT`` in the cycle of the commit point, of a
+       ``VALIDATE`` while an entry command is busy, and the epoch of a frame
+       that reaches the ingress port after the boundary following its arrival
+       were not stated exactly enough to be tested. The RTL already behaved
+       as intended.
+     - medium
+     - Each outcome is stated in the specification.
+     - Top-level test ``reconfig_races``.
+   * - R4-3
+     - RC and BE frames committed before a start of the schedule were not
+       guarded, so an entry within about 7.4 us of the start could find its
+       transmitter busy and launch late.
+     - high
+     - The seek after a start passes over every entry due less than the
+       activation margin (12,288 ns) after the start, and no lower-class frame
+       is committed until it ends.
+     - Top-level test ``schedule_start`` (under BE load of 9,216-byte frames,
+       an entry at the earliest offset after a start launched on time, and
+       one inside the margin passed over). Table walker assertion
+       ``a_start_margin``.

@@ -107,9 +107,9 @@ Offsets in the region that are not listed are unmapped.
      - ``BANK``
      - Bank validated while the schedule is stopped. Ignored while it runs.
 
-A ``VALIDATE`` while a validation or an entry command is in progress, or of a
-bank that is not writable, and an ``ABORT`` while no commit is armed, complete
-with SLVERR and change nothing. ``COMMIT`` always completes with OKAY, and its
+A ``VALIDATE`` while a validation, an entry command or a ``STREAM_WRITE`` table
+command is in progress, or of a bank that is not writable, and an ``ABORT``
+while no commit is armed, complete with SLVERR and change nothing. ``COMMIT`` always completes with OKAY, and its
 outcome (``ARMED`` or a refusal code) is in ``SCHED_RESULT`` before the write
 response is sent.
 
@@ -173,11 +173,11 @@ response is sent.
    * - 5
      - ``ABORTED``
      - The last commit was aborted, or ended by a stop.
-   * - 8 to 15
+   * - 6, 8 to 15
      - refusals
-     - ``NOT_STARTED``, ``BUSY``, ``NOT_VALIDATED``, ``SHORT_CYCLE``,
-       ``STEPPED``, ``UNSYNC``, ``LATE``, ``SYNC_LOST``, as listed under
-       Commit and activation.
+     - ``WRITE_PENDING`` (6), ``NOT_STARTED``, ``BUSY``, ``NOT_VALIDATED``,
+       ``SHORT_CYCLE``, ``STEPPED``, ``UNSYNC``, ``LATE``, ``SYNC_LOST`` (8 to
+       15), as listed under Commit and activation.
 
 A ``BUSY`` refusal replaces the code of the armed or pending commit, which
 goes on and later reports ``PENDING`` and ``ACTIVATED``.

@@ -202,7 +202,8 @@ whose time has already passed when the dispatcher reaches it. Their frames stay
 in the slots and are discarded as ``TT_LATE`` by the stream's next entry,
 normally in the following cycle. A seek through a full table takes about
 1.8 us, so entries due up to 2 us after the position becomes valid may be
-passed over. The same seek follows the start of the schedule.
+passed over. The seek that follows a start of the schedule passes over more
+entries, as described under Stopped and unsynchronized operation.
 
 A frame handed to its egress port before a step keeps the launch time that it
 was given, in the time before the step.
@@ -218,12 +219,30 @@ Stopped and unsynchronized operation
 While the schedule is stopped no entry is handled, frames stay in their slots,
 no frame is dropped for its gap, and lower classes run at line rate. The
 scrubber keeps running and uses the bank selected by ``ACTIVE_BANK``, so frames
-of a stream deleted while stopped are discarded. When the schedule starts, the
-dispatcher seeks as after a step, and frames left from before are discarded as
-late by their entries. Lower-class frames committed before the start were not
-guarded, so an entry within the longest frame time (about 7.4 us) of the start
-can find its transmitter busy, and its frame then starts late and is counted as
-``LATE_LAUNCH``.
+of a stream deleted while stopped are discarded.
+
+When the schedule starts, every dispatcher seeks from entry 0 of the current
+cycle as after a step. The RC and BE frames committed before the start were not
+guarded, so this seek also passes over every entry whose entry time is less than
+the activation margin (12,288 ns) after the start instant t_s, and it ends at
+the first entry whose entry time is t_s + 12,288 ns or later. The instant t_s
+is the synchronized time at which the dispatcher sees the start, two core cycles
+after the core cycle in which the ``CONTROL`` write is performed and within 4 ns
+of it. If the cycle position is not valid at the start, or becomes invalid
+before this seek has ended, t_s is the time at which the position becomes valid
+again.
+
+The entries passed over are neither sent nor counted. Their frames stay in the
+slots, and the next handled entry of the stream serves them under the slot
+service rules, which discard a frame of an earlier target cycle as ``TT_LATE``.
+From t_s until the seek ends, at most 2.5 us later, no lower-class frame is
+committed on the port, and after it the guard runs against the first entry to
+be handled. The margin is longer than the wire time of the longest lower-class
+frame plus the egress backlog and the fetch latency, so every frame committed
+before the start has left the wire by then. An entry due 12,292 ns or more
+after the write that starts the schedule is therefore handled as usual, and the
+frame that it sends starts within 6.4 ns of its entry time and is not counted as
+``LATE_LAUNCH``, whatever lower-class load the port carried before the start.
 
 While the time base is not synchronized, admission drops every TT frame as
 ``TT_UNSYNC``. The dispatcher keeps handling entries on the free-running time
@@ -302,10 +321,14 @@ current cycle number, which keeps the signed comparison far from its wrap.
 
 A frame's epoch selects the stream record used by the lookup and by admission
 and the BE rate bucket, and it is stored with the frame. It is the bank of the
-cluster cycle of the frame's arrival time (its admission cycle), also when the
-frame reaches the ingress port after the boundary that follows. A host frame
-takes the time of its first beat as its arrival time. A dispatcher uses the
-bank of the cycle of the entry that it handles.
+cluster cycle of the frame's arrival time (its admission cycle). The ingress
+port decides it from the epoch state when the frame's start has passed the
+receive FIFO, at most 0.5 us after the arrival. The state keeps the bank of
+every cycle unchanged from the commit point to 16,384 ns after the activation,
+so a frame that arrives in cycle P - 1 and reaches the ingress port after the
+boundary still takes the old bank, and a frame that arrives in cycle P takes
+the new one. A host frame takes the time of its first beat as its arrival time.
+A dispatcher uses the bank of the cycle of the entry that it handles.
 
 Starting and stopping
 ~~~~~~~~~~~~~~~~~~~~~
@@ -336,6 +359,25 @@ for frames that arrived before the boundary. Writes of a bank that is not
 writable are refused as specified for each register (stream writes complete as
 ``LOCKED``, ``BE_RATE``, ``BE_BURST``, ``TABLE_LENGTH`` and entry writes
 complete with SLVERR) and set ``IRQ_STATUS.WRITE_REFUSED``.
+
+An accepted write is in progress from the core cycle in which it is performed
+until it has reached its bank. Two kinds of write can be in progress:
+
+- a ``STREAM_WRITE`` table command, until it completes and ``TBL_STATUS.BUSY``
+  falls. It goes through the classifier's stream table write port, where
+  lookups go first, so under load it can stay in progress for several
+  microseconds;
+- a dispatch entry write, until its table takes it and ``ENTRY_STATUS.BUSY``
+  falls.
+
+``BE_RATE``, ``BE_BURST`` and ``TABLE_LENGTH`` take effect in the cycle in which
+they are performed and are never in progress. While a ``STREAM_WRITE`` to
+either bank is in progress, ``VALIDATE`` completes with SLVERR and changes
+nothing, as it does while an entry command is busy, so no validation can
+complete ahead of a write that started before it. A ``COMMIT`` performed while
+a write of the shadow bank is in progress is refused as ``WRITE_PENDING``. With
+the write lock, no write of the shadow bank is therefore in progress or
+performed while a commit is armed or pending.
 
 Each bank has a validated state, set when a validation of that bank completes
 with ``OK``. It is cleared by:
@@ -509,6 +551,10 @@ the first condition that holds in this order:
    * - 9
      - ``BUSY``
      - A commit is already armed or pending. That commit is not changed.
+   * - 6
+     - ``WRITE_PENDING``
+     - A write of the shadow bank (a ``STREAM_WRITE`` or an entry write) is
+       in progress in the core cycle in which the ``COMMIT`` is performed.
    * - 10
      - ``NOT_VALIDATED``
      - The shadow bank is not validated.
@@ -532,12 +578,10 @@ commit ends, in the first core cycle in which one of these holds, checked in
 this order:
 
 1. an ``ABORT`` command or a stop of the schedule: ``ABORTED``;
-2. a stream record write to the shadow bank that was started before the
-   ``COMMIT`` completes: refused as ``NOT_VALIDATED``;
-3. the time base is stepped or set, or its cycle position becomes invalid:
+2. the time base is stepped or set, or its cycle position becomes invalid:
    refused as ``STEPPED``;
-4. the time base loses synchronization: refused as ``SYNC_LOST`` (code 15);
-5. the commit point is reached: the commit becomes pending.
+3. the time base loses synchronization: refused as ``SYNC_LOST`` (code 15);
+4. the commit point is reached: the commit becomes pending.
 
 From the commit point on the commit can no longer be aborted or refused. The
 controller sets ``pending`` with ``pending_cycle`` P. It holds every step or
@@ -553,6 +597,15 @@ and releases the hold one core cycle later. It then
 reports ``ACTIVATED``, sets ``IRQ_STATUS.COMMIT_ACTIVATED``, records P in
 ``ACTIVATED_CYCLE`` and starts the retire interval.
 
+The first entry of the new bank can be due at the boundary itself. Apart from
+the checks of its own stream, the validator allows the shadow table's first
+offset down to the active table's last offset plus S of its stream, less L
+(``BOUNDARY``), and down to 0 when this is negative. An entry at offset 0 of
+the new table is due 12,288 ns after the commit point. A lower-class frame of
+9,216 bytes (W = 7,383 ns) committed under the old bank's guard just before the
+commit point has left the wire by then, and the frame sent by that entry starts
+within 6.4 ns of the boundary and is not counted as ``LATE_LAUNCH``.
+
 Every refusal of a start or a commit, immediate or later, sets
 ``IRQ_STATUS.COMMIT_REFUSED``. An abort sets no interrupt bit.
 
@@ -566,9 +619,12 @@ Requests that meet
    * - Requests
      - Outcome
    * - ``ABORT`` in the cycle in which the commit point is reached
-     - The abort wins when the commit was still armed in the cycle in which
-       the command is performed. ``ABORT`` while no commit is armed, the
-       pending state included, completes with SLVERR.
+     - The abort wins, because the commit is still armed in that cycle. It
+       completes with OKAY, ``SCHED_RESULT`` reads ``ABORTED``, no interrupt
+       bit is set and the step hold is released. From the next cycle the
+       commit is pending, and ``ABORT`` completes with SLVERR and leaves it to
+       activate. ``ABORT`` while no commit is armed always completes with
+       SLVERR. The write response tells the two outcomes apart.
    * - A bank write and a validation of that bank
      - A write performed while ``VALIDATING`` reads 1 makes the validation
        complete as ``INTERRUPTED``. A write performed in the cycle in which
@@ -578,16 +634,22 @@ Requests that meet
      - Writes of the shadow bank are refused from the cycle after the
        ``COMMIT`` is performed until the commit ends. A write performed
        before it clears the validated state in time for the commit's check.
-   * - A stream record write started before a ``COMMIT``
-     - Its completion refuses the commit as ``NOT_VALIDATED`` while the
-       command is still being evaluated and while the commit is armed. A
-       completion after the commit point does not change the commit.
+   * - A write of the shadow bank in progress at a ``COMMIT``
+     - The commit is refused as ``WRITE_PENDING``, also when the write
+       completes while the command is evaluated.
+   * - A ``STREAM_WRITE`` in progress and ``VALIDATE``
+     - ``VALIDATE`` completes with SLVERR, whichever bank either names.
    * - A ``BE_RATE`` or ``BE_BURST`` write and the completion of a stream
        record write in the same cycle
      - Both count as writes to their banks.
    * - Host entry access and a validation
-     - An entry command issued while a validation runs waits for its end.
-       ``VALIDATE`` is refused with SLVERR while an entry command is busy.
+     - An entry command issued while a validation runs waits for its end,
+       and an entry write makes the validation complete as ``INTERRUPTED``.
+       ``VALIDATE`` completes with SLVERR and changes nothing while an entry
+       command of either kind is busy.
+   * - A frame that arrives before a boundary and reaches the ingress port
+       after it
+     - It takes the bank of its arrival cycle (see Epoch state).
    * - Entry access and the dispatcher
      - The dispatcher's reads take priority. A write is seen by every read
        that follows it.

@@ -322,6 +322,7 @@
 #define HG_SCHED_PENDING       3u
 #define HG_SCHED_ACTIVATED     4u
 #define HG_SCHED_ABORTED       5u
+#define HG_SCHED_WRITE_PENDING 6u
 #define HG_SCHED_NOT_STARTED   8u
 #define HG_SCHED_BUSY          9u
 #define HG_SCHED_NOT_VALIDATED 10u
