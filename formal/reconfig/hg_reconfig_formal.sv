@@ -23,6 +23,8 @@ module hg_reconfig_formal
     input hg_cycle_num_t       commit_cycle_i,
     input logic                abort_valid_i,
     input logic          [1:0] bank_written_i,
+    // writes still on their way to a bank
+    input logic          [1:0] bank_writing_i,
     input logic                validate_start_i,
     input logic                validate_bank_i,
     input logic                validate_done_i,
@@ -55,6 +57,7 @@ module hg_reconfig_formal
       .commit_cycle_i       (commit_cycle_i),
       .abort_valid_i        (abort_valid_i),
       .bank_written_i       (bank_written_i),
+      .bank_writing_i       (bank_writing_i),
       .validate_start_i     (validate_start_i),
       .validate_bank_i      (validate_bank_i),
       .validate_done_i      (validate_done_i),
@@ -95,6 +98,8 @@ module hg_reconfig_formal
   hg_epoch_t                        previous_q;
   logic                             pending_q;
   logic                             stop_q;
+  logic          [             1:0] writing_q;
+  logic          [             1:0] write_started_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -109,6 +114,8 @@ module hg_reconfig_formal
       previous_q      <= '0;
       pending_q       <= 1'b0;
       stop_q          <= 1'b0;
+      writing_q       <= '0;
+      write_started_q <= '0;
     end else begin
       started_q    <= 1'b1;
       validating_q <= (validating_q || validate_start_i) && !validate_done_i;
@@ -124,6 +131,8 @@ module hg_reconfig_formal
       previous_q <= epoch_o[0];
       pending_q <= pending;
       stop_q <= control_valid_i && !control_started_i;
+      writing_q <= bank_writing_i;
+      write_started_q <= bank_written_i & bank_writable;
     end
   end
 
@@ -135,6 +144,7 @@ module hg_reconfig_formal
   logic       held_recently;
   logic       length_fixed;
   logic       validate_allowed;
+  logic       writes_allowed;
 
   assign commands = {control_valid_i, commit_valid_i, abort_valid_i, validate_start_i};
   assign one_command = (commands & (commands - 1'b1)) == '0;
@@ -151,6 +161,14 @@ module hg_reconfig_formal
   // only while it is writable
   assign validate_allowed = bank_writable[validate_bank_i]
                             && (!epoch.running || validate_bank_i != epoch.active);
+
+  // A write is accepted only by a writable bank, and one that takes time is
+  // in progress from the next cycle. Only the completion of such a write
+  // reaches a bank that is no longer writable. The register bus performs no
+  // other write in the cycle of a COMMIT.
+  assign writes_allowed = (writing_q | write_started_q | ~bank_writing_i) == '1
+      && (bank_writable | bank_writing_i | ~bank_written_i) == '1
+      && !(commit_valid_i && (bank_written_i & ~bank_writing_i) != '0);
 
 `ifdef FORMAL
   // reset in the first cycle only
@@ -172,6 +190,7 @@ module hg_reconfig_formal
       assume (!held_recently || (!timebus_i.stepped && timebus_i.cycle_valid));
       assume (length_fixed);
       assume (timebus_i.cycle_ns < timebus_i.cycle_len_ns);
+      assume (writes_allowed);
     end
   end
 `else
@@ -186,6 +205,7 @@ module hg_reconfig_formal
   `HG_ASSUME(m_no_step_held, clk_i, rst_ni,
              !held_recently || (!timebus_i.stepped && timebus_i.cycle_valid))
   `HG_ASSUME(m_length_fixed, clk_i, rst_ni, length_fixed)
+  `HG_ASSUME(m_writes_allowed, clk_i, rst_ni, writes_allowed)
 `endif
 
   // every port holds the same epoch state in every cycle
@@ -211,8 +231,7 @@ module hg_reconfig_formal
                 !(pending_q && !pending) || result == HG_SCHED_ACTIVATED || stop_q)
   `HG_INVARIANT(p_pending_holds_steps, clk_i, rst_ni, !pending || step_hold_o)
 
-  // an armed commit always has a validated shadow bank, even when a stream
-  // write completes while the commit is evaluated
+  // an armed commit always has a validated shadow bank
   `HG_INVARIANT(p_armed_validated, clk_i, rst_ni, !armed || u_commit.validated_q[!epoch.active])
 
   // the active bank is never writable while the schedule runs

@@ -56,6 +56,7 @@ module hg_mgmt
     input  logic       schedule_started_i,
     input  logic [1:0] bank_writable_i,
     output logic [1:0] bank_written_o,
+    output logic [1:0] bank_writing_o,
 
     output logic        sched_req_valid_o,
     input  logic        sched_req_ready_i,
@@ -184,6 +185,7 @@ module hg_mgmt
       .command_i        (table_command),
       .bank_writable_i  (bank_writable_i),
       .bank_written_o   (table_written),
+      .bank_writing_o   (bank_writing_o),
       .busy_o           (table_busy),
       .done_o           (table_done),
       .refused_o        (table_refused),

@@ -19,6 +19,7 @@ module hg_regs_schedule
 
     // state shown in the registers
     input logic                                     validating_i,
+    input logic                                     stream_writing_i,
     input logic                                     evaluating_i,
     input logic                                     armed_i,
     input logic                                     pending_i,
@@ -40,6 +41,7 @@ module hg_regs_schedule
     output hg_cycle_num_t       commit_cycle_o,
     output logic                abort_valid_o,
     output logic          [1:0] bank_written_o,
+    output logic          [1:0] entry_writing_o,
     output logic                write_refused_o,
 
     output hg_entry_count_t [1:0][HG_MAC_PORTS-1:0] length_o,
@@ -183,7 +185,7 @@ module hg_regs_schedule
         end
         REG_SCHED_COMMAND: begin
           if (command_write && op == OP_VALIDATE) begin
-            error = validating_i || entry_busy || !writable_i[target_bank];
+            error = validating_i || entry_busy || stream_writing_i || !writable_i[target_bank];
           end else if (command_write && op == OP_ABORT) begin
             error = !armed_i;
           end
@@ -319,6 +321,13 @@ module hg_regs_schedule
         end
         default: entry_state_q <= ENTRY_IDLE;
       endcase
+    end
+  end
+
+  always_comb begin
+    entry_writing_o = '0;
+    if (entry_state_q == ENTRY_REQUEST && entry_req_q.write) begin
+      entry_writing_o[entry_req_q.bank] = 1'b1;
     end
   end
 

@@ -11,6 +11,7 @@ module hg_table_cmd
     input  hg_table_req_t       command_i,
     input  logic          [1:0] bank_writable_i,
     output logic          [1:0] bank_written_o,
+    output logic          [1:0] bank_writing_o,
 
     output logic             busy_o,
     output logic             done_o,
@@ -59,6 +60,14 @@ module hg_table_cmd
     end
     if (responded && request_q.op == HG_TBL_STREAM_WRITE) begin
       bank_written_o[request_q.bank] = 1'b1;
+    end
+  end
+
+  // stream write still on its way to the bank
+  always_comb begin
+    bank_writing_o = '0;
+    if (state_q != CMD_IDLE && request_q.op == HG_TBL_STREAM_WRITE) begin
+      bank_writing_o[request_q.bank] = 1'b1;
     end
   end
 
@@ -119,6 +128,7 @@ module hg_table_cmd
 
   `HG_INVARIANT(a_table_written_allowed, clk_i, rst_ni,
                 !start_i || (bank_written_o & ~bank_writable_i) == '0)
+  `HG_INVARIANT(a_table_writing_busy, clk_i, rst_ni, bank_writing_o == '0 || busy_o)
   `HG_INVARIANT(a_table_start_idle, clk_i, rst_ni, !start_i || state_q == CMD_IDLE)
   `HG_INVARIANT(a_table_rsp_expected, clk_i, rst_ni, !table_rsp_valid_i || responded)
   `HG_ASSERT(a_table_req_held, clk_i, rst_ni,

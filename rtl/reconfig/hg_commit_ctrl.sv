@@ -22,6 +22,7 @@ module hg_commit_ctrl
     input logic          abort_valid_i,
 
     input logic [1:0] bank_written_i,
+    input logic [1:0] bank_writing_i,
     input logic       validate_start_i,
     input logic       validate_bank_i,
     input logic       validate_done_i,
@@ -141,6 +142,7 @@ module hg_commit_ctrl
   hg_sched_result_e                result_q;
   hg_sched_result_e                result_d;
   hg_cycle_num_t                   activated_cycle_q;
+  logic                            write_pending_q;
   logic                            step_hold_q;
   logic                            activated_q;
   logic                            refused_q;
@@ -187,11 +189,14 @@ module hg_commit_ctrl
       // the distance to the new target is known one cycle after loading it
       COMMIT_LOAD: state_d = COMMIT_EVAL;
 
-      // a stream write started before the commit may complete in this cycle
+      // A write in progress at the command may complete during the evaluation,
+      // so it is judged by the flag taken when the command was performed.
       COMMIT_EVAL: begin
         state_d = COMMIT_IDLE;
         refuse  = 1'b1;
-        if (!validated_q[shadow] || bank_written_i[shadow]) begin
+        if (write_pending_q) begin
+          result_d = HG_SCHED_WRITE_PENDING;
+        end else if (!validated_q[shadow] || bank_written_i[shadow]) begin
           result_d = HG_SCHED_NOT_VALIDATED;
         end else if (short_cycle_q) begin
           result_d = HG_SCHED_SHORT_CYCLE;
@@ -212,10 +217,6 @@ module hg_commit_ctrl
         if (abort_valid_i) begin
           state_d  = COMMIT_IDLE;
           result_d = HG_SCHED_ABORTED;
-        end else if (bank_written_i[shadow]) begin
-          state_d  = COMMIT_IDLE;
-          result_d = HG_SCHED_NOT_VALIDATED;
-          refuse   = 1'b1;
         end else if (!position_ok_q || stepped_late_q) begin
           state_d  = COMMIT_IDLE;
           result_d = HG_SCHED_STEPPED;
@@ -303,6 +304,7 @@ module hg_commit_ctrl
       result_q          <= HG_SCHED_NONE;
       target_q          <= '0;
       activated_cycle_q <= '0;
+      write_pending_q   <= 1'b0;
       step_hold_q       <= 1'b0;
       activated_q       <= 1'b0;
       refused_q         <= 1'b0;
@@ -320,7 +322,8 @@ module hg_commit_ctrl
         validate_bank_q <= validate_bank_i;
       end
       if (state_q == COMMIT_IDLE && commit_valid_i) begin
-        target_q <= commit_cycle_i;
+        target_q        <= commit_cycle_i;
+        write_pending_q <= bank_writing_i[shadow];
       end
       if (activate) begin
         activated_cycle_q <= target_q;
@@ -330,8 +333,10 @@ module hg_commit_ctrl
 
   // locks
   logic quiet;
+  logic shadow_touched;
 
   assign quiet = state_q == COMMIT_IDLE && retire_q == '0;
+  assign shadow_touched = bank_written_i[shadow] || bank_writing_i[shadow];
 
   for (genvar bank = 0; bank < 2; bank++) begin : g_writable
     assign bank_writable_o[bank] = !epoch_q.running || (bank != int'(epoch_q.active) && quiet);
@@ -367,6 +372,8 @@ module hg_commit_ctrl
       state_q != COMMIT_PENDING || cycle_num_q - HG_SINCE_TRAIL - epoch_q.since_cycle <= hg_cycle_num_t'(1))
   `HG_INVARIANT(a_commit_armed_long, clk_i, rst_ni,
                 !(state_q == COMMIT_ARMED || state_q == COMMIT_PENDING) || !short_cycle_q)
+  `HG_INVARIANT(a_commit_shadow_quiet, clk_i, rst_ni,
+                !(state_q == COMMIT_ARMED || state_q == COMMIT_PENDING) || !shadow_touched)
   `HG_INVARIANT(a_commit_retire_running, clk_i, rst_ni, epoch_q.running || retire_q == '0)
   `HG_INVARIANT(a_commit_armed_after_retire, clk_i, rst_ni,
                 !(state_q == COMMIT_ARMED || state_q == COMMIT_PENDING) || retire_q == '0)

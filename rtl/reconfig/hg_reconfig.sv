@@ -26,6 +26,7 @@ module hg_reconfig
     output logic       schedule_started_o,
     output logic [1:0] bank_writable_o,
     input  logic [1:0] bank_written_i,
+    input  logic [1:0] bank_writing_i,
     output logic       write_refused_o,
 
     // schedule registers
@@ -65,6 +66,8 @@ module hg_reconfig
   logic             [1:0] validated;
   logic             [1:0] bank_written;
   logic             [1:0] local_written;
+  logic             [1:0] entry_writing;
+  logic             [1:0] bank_writing;
   logic                   schedule_changed;
   logic                   evaluating;
   logic                   armed;
@@ -82,6 +85,7 @@ module hg_reconfig
   logic                   abort_valid;
 
   assign bank_written = local_written | bank_written_i;
+  assign bank_writing = entry_writing | bank_writing_i;
 
   hg_commit_ctrl u_commit (
       .clk_i                (clk_i),
@@ -94,6 +98,7 @@ module hg_reconfig
       .commit_cycle_i       (commit_cycle),
       .abort_valid_i        (abort_valid),
       .bank_written_i       (bank_written),
+      .bank_writing_i       (bank_writing),
       .validate_start_i     (validate_start),
       .validate_bank_i      (validate_bank),
       .validate_done_i      (validate_done),
@@ -148,6 +153,7 @@ module hg_reconfig
       .rsp_valid_o      (rsp_valid_o),
       .rsp_o            (rsp_o),
       .validating_i     (validate_busy),
+      .stream_writing_i (bank_writing_i != '0),
       .evaluating_i     (evaluating),
       .armed_i          (armed),
       .pending_i        (pending),
@@ -167,6 +173,7 @@ module hg_reconfig
       .commit_cycle_o   (commit_cycle),
       .abort_valid_o    (abort_valid),
       .bank_written_o   (local_written),
+      .entry_writing_o  (entry_writing),
       .write_refused_o  (write_refused_o),
       .length_o         (length),
       .entry_req_valid_o(host_req_valid),

@@ -18,6 +18,7 @@ package hg_reconfig_pkg;
     HG_SCHED_PENDING       = 4'd3,
     HG_SCHED_ACTIVATED     = 4'd4,
     HG_SCHED_ABORTED       = 4'd5,
+    HG_SCHED_WRITE_PENDING = 4'd6,
     HG_SCHED_NOT_STARTED   = 4'd8,
     HG_SCHED_BUSY          = 4'd9,
     HG_SCHED_NOT_VALIDATED = 4'd10,

@@ -721,6 +721,7 @@ module hg_top
   logic        schedule_started;
   logic [1:0]  bank_writable;
   logic [1:0]  bank_written;
+  logic [1:0]  bank_writing;
   logic        write_refused;
 
   // schedule and sync register blocks
@@ -757,6 +758,7 @@ module hg_top
     .schedule_started_o    (schedule_started),
     .bank_writable_o       (bank_writable),
     .bank_written_i        (bank_written),
+    .bank_writing_i        (bank_writing),
     .write_refused_o       (write_refused),
     .req_valid_i           (sched_req_valid),
     .req_ready_o           (sched_req_ready),
@@ -846,6 +848,7 @@ module hg_top
     .schedule_started_i     (schedule_started),
     .bank_writable_i        (bank_writable),
     .bank_written_o         (bank_written),
+    .bank_writing_o         (bank_writing),
     .sched_req_valid_o      (sched_req_valid),
     .sched_req_ready_i      (sched_req_ready),
     .sched_req_o            (sched_req),

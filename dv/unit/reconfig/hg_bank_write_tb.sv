@@ -19,6 +19,7 @@ module hg_bank_write_tb
   logic                table_start = 1'b0;
   hg_table_req_t       table_command = '0;
   logic          [1:0] table_written;
+  logic          [1:0] table_writing;
   logic                table_busy;
   logic                table_done;
   logic                table_refused;
@@ -35,6 +36,7 @@ module hg_bank_write_tb
       .command_i        (table_command),
       .bank_writable_i  (writable),
       .bank_written_o   (table_written),
+      .bank_writing_o   (table_writing),
       .busy_o           (table_busy),
       .done_o           (table_done),
       .refused_o        (table_refused),
@@ -83,14 +85,19 @@ module hg_bank_write_tb
 
   assign bank_written = rate_written | table_written;
 
-  // pulses per bank since the last check
+  // pulses per bank since the last check, and cycles with a stream write
+  // in progress
   int written_count[2];
+  int writing_count[2];
+  int busy_count = 0;
   int refused_count = 0;
 
   always @(posedge clk) begin
     for (int bank = 0; bank < 2; bank++) begin
       if (bank_written[bank]) written_count[bank]++;
+      if (table_writing[bank]) writing_count[bank]++;
     end
+    if (table_busy) busy_count++;
     if (table_refused || config_refused) refused_count++;
   end
 
@@ -113,6 +120,13 @@ module hg_bank_write_tb
     expect_value({what, ", refusals"}, refused_count, refused);
     written_count = '{0, 0};
     refused_count = 0;
+  endtask
+
+  task automatic expect_writing(string what, int bank0, int bank1);
+    expect_value({what, ", bank 0 cycles in progress"}, writing_count[0], bank0);
+    expect_value({what, ", bank 1 cycles in progress"}, writing_count[1], bank1);
+    writing_count = '{0, 0};
+    busy_count = 0;
   endtask
 
   // drive between clock edges so that each request is seen in exactly one cycle
@@ -153,6 +167,8 @@ module hg_bank_write_tb
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
     written_count = '{0, 0};
+    writing_count = '{0, 0};
+    busy_count = 0;
     refused_count = 0;
 
     // a stream write is reported when it starts and again when it completes
@@ -162,6 +178,8 @@ module hg_bank_write_tb
     join
     repeat (3) @(negedge clk);
     expect_counts("stream write", 0, 2, 0);
+    expect_value("stream write busy for its request and answer", int'(busy_count >= 8), 1);
+    expect_writing("stream write", 0, busy_count);
 
     fork
       start_command(HG_TBL_STREAM_WRITE, 1'b0);
@@ -169,6 +187,7 @@ module hg_bank_write_tb
     join
     repeat (3) @(negedge clk);
     expect_counts("stream write answered in the next cycle", 2, 0, 0);
+    expect_writing("stream write answered in the next cycle", busy_count, 0);
 
     // reads, inserts and deletes write no bank
     fork
@@ -181,6 +200,7 @@ module hg_bank_write_tb
     join
     repeat (3) @(negedge clk);
     expect_counts("stream read and insert", 0, 0, 0);
+    expect_writing("stream read and insert", 0, 0);
 
     // a locked bank refuses the write and reports no bank write
     writable = 2'b10;
@@ -190,6 +210,7 @@ module hg_bank_write_tb
     rate_write(1'b0, 1'b1);
     repeat (3) @(negedge clk);
     expect_counts("locked bank", 0, 0, 3);
+    expect_writing("locked bank", 0, 0);
     expect_value("stream table untouched", int'(table_req_valid), 0);
 
     // BE_RATE and BE_BURST writes of a writable bank

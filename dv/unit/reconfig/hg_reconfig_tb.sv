@@ -30,6 +30,7 @@ module hg_reconfig_tb
   localparam int Armed = 2;
   localparam int Activated = 4;
   localparam int Aborted = 5;
+  localparam int WritePending = 6;
   localparam int NotStarted = 8;
   localparam int Busy = 9;
   localparam int NotValidated = 10;
@@ -108,6 +109,7 @@ module hg_reconfig_tb
   logic                                                schedule_started;
   logic           [             1:0]                   bank_writable;
   logic           [             1:0]                   bank_written = '0;
+  logic           [             1:0]                   bank_writing = '0;
   logic                                                write_refused;
   logic                                                req_valid = 1'b0;
   logic                                                req_ready;
@@ -148,6 +150,7 @@ module hg_reconfig_tb
       .schedule_started_o   (schedule_started),
       .bank_writable_o      (bank_writable),
       .bank_written_i       (bank_written),
+      .bank_writing_i       (bank_writing),
       .write_refused_o      (write_refused),
       .req_valid_i          (req_valid),
       .req_ready_o          (req_ready),
@@ -201,7 +204,10 @@ module hg_reconfig_tb
   hg_stream_rec_t read1_q;
   hg_stream_rec_t read2_q;
 
-  assign stream_grant = stream_valid && ($urandom % 3 != 0);
+  // no grant while held, which keeps a validation running
+  logic stream_hold = 1'b0;
+
+  assign stream_grant = stream_valid && !stream_hold && ($urandom % 3 != 0);
 
   always @(posedge clk) begin
     grant_q <= {grant_q[0], stream_valid && stream_grant};
@@ -345,8 +351,10 @@ module hg_reconfig_tb
     bank_written = '0;
   endtask
 
-  task automatic written_in_commit_state(string state, logic [1:0] banks);
+  // a stream write in progress, completed in a given commit state
+  task automatic completed_in_commit_state(string state, logic [1:0] banks);
     do @(negedge clk); while (u_dut.u_commit.state_q.name() != state);
+    bank_writing = '0;
     pulse_written(banks);
   endtask
 
@@ -506,32 +514,54 @@ module hg_reconfig_tb
     read_reg(12'hAE0, value);
     expect_value("largest gap of the shadow port 0", value, 32'(CYCLE_LEN - 99));
 
-    // a stream write that completes while a commit is evaluated or armed
+    // stream writes in progress at a commit or a validation, completed while
+    // the commit is evaluated, and still running
     refused_count = 0;
+    bank_writing  = 2'b10;
     fork
-      written_in_commit_state("COMMIT_LOAD", 2'b10);
+      completed_in_commit_state("COMMIT_LOAD", 2'b10);
       commit(current_cycle() + 3, value);
     join
-    expect_value("write in the commit's load cycle", value, NotValidated);
-    expect_validation("shadow after a load-cycle write", 1, CheckOk, 0, 0);
+    expect_value("write completing in the commit's load cycle", value, WritePending);
+    expect_validation("shadow after a load-cycle completion", 1, CheckOk, 0, 0);
+    bank_writing = 2'b10;
     fork
-      written_in_commit_state("COMMIT_EVAL", 2'b10);
+      completed_in_commit_state("COMMIT_EVAL", 2'b10);
       commit(current_cycle() + 3, value);
     join
-    expect_value("write in the commit's evaluation cycle", value, NotValidated);
+    expect_value("write completing in the commit's evaluation cycle", value, WritePending);
     read_reg(SchedStatus, value);
-    expect_value("no commit armed after an evaluation-cycle write", 32'(value[2:1]), 0);
-    expect_value("shadow unvalidated after an evaluation-cycle write", 32'(value[7]), 0);
-    expect_validation("shadow after an evaluation-cycle write", 1, CheckOk, 0, 0);
+    expect_value("no commit armed after a pending write", 32'(value[2:1]), 0);
+    expect_validation("shadow after an evaluation-cycle completion", 1, CheckOk, 0, 0);
+    bank_writing = 2'b10;
     commit(current_cycle() + 3, value);
-    expect_value("armed before a late completion", value, Armed);
-    @(negedge clk);
-    pulse_written(2'b10);
-    repeat (3) @(posedge clk);
-    read_reg(SchedResult, value);
-    expect_value("write completing while armed", value, NotValidated);
+    expect_value("write still in progress", value, WritePending);
+    write_reg(SchedCommand, 32'h101, error);
+    expect_value("validation refused during a stream write", 32'(error), 1);
+    read_reg(SchedStatus, value);
+    expect_value("no validation during a stream write", 32'(value[0]), 0);
+    expect_value("shadow still validated", 32'(value[7]), 1);
+    bank_writing = 2'b01;
+    write_reg(SchedCommand, 32'h101, error);
+    expect_value("validation refused during a stream write to the other bank", 32'(error), 1);
+    bank_writing = 2'b00;
     expect_value("commit refusals reported", 32'(refused_count), 3);
-    expect_validation("shadow after a late completion", 1, CheckOk, 0, 0);
+
+    // an entry write held back by a validation
+    stream_hold = 1'b1;
+    write_reg(SchedCommand, 32'h101, error);
+    write_entry(1, 0, 0, 40000, 5);
+    read_reg(EntryStatus, value);
+    expect_value("entry write held", 32'(value[0]), 1);
+    commit(current_cycle() + 3, value);
+    expect_value("commit during an entry write", value, WritePending);
+    stream_hold = 1'b0;
+    do read_reg(EntryStatus, value); while (value[0]);
+    read_reg(SchedStatus, value);
+    expect_value("validation ended with the entry write", 32'(value[0]), 0);
+    read_reg(ValidateResult, value);
+    expect_value("validation interrupted by the entry write", 32'(value[3:0]), CheckInterrupted);
+    expect_validation("shadow after the entry write", 1, CheckOk, 0, 0);
 
     // commit refusals
     commit(current_cycle(), value);
