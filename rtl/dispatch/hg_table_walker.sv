@@ -55,6 +55,12 @@ module hg_table_walker
   // bound while a bank without entries is in use.
   localparam int unsigned PLACEHOLDER_NS = 64;
 
+  // Lower-class frames committed before a start were not guarded, so the seek
+  // that follows a start also passes over every entry due less than the
+  // activation margin after it.
+  typedef logic [HG_CYCLE_NS_W:0] limit_ns_t;
+  localparam limit_ns_t START_MARGIN = limit_ns_t'(HG_ACTIVATION_MARGIN_NS);
+
   typedef enum logic [1:0] {
     WALK_IDLE = 2'd0,
     WALK_SEEK = 2'd1,
@@ -101,6 +107,14 @@ module hg_table_walker
   logic                   next_known_q;
   logic            [31:0] next_time_q;
 
+  // start limit, the cycle position of the start plus the margin
+  logic                   fresh_q;
+  logic                   limit_active_q;
+  logic                   limit_busy_q;
+  logic                   start_check_q;
+  hg_cycle_num_t          limit_cycle_q;
+  limit_ns_t              limit_ns_q;
+
   hg_entry_count_t        length;
   logic                   bank_ready;
   logic                   at_entry;
@@ -116,7 +130,7 @@ module hg_table_walker
   assign at_empty = length == '0;
   assign last_entry = hg_entry_count_t'(cursor_index_q) + 1'b1 >= length;
 
-  assign issue = bank_ready && ((state_q == WALK_SEEK && !seek_wait_q)
+  assign issue = bank_ready && ((state_q == WALK_SEEK && !seek_wait_q && !limit_busy_q)
                              || (state_q == WALK_RUN && need_load_q));
   assign issue_read = issue && at_entry;
   assign issue_placeholder = issue && at_empty;
@@ -168,6 +182,8 @@ module hg_table_walker
   candidate_t                      eval0_q;
   logic                            eval1_valid_q;
   candidate_t                      eval1_q;
+  hg_cycle_num_t                   eval1_limit_cycles_q;
+  logic                            eval1_limit_ns_q;
   hg_timebus_t                     eval1_time_q;
   hg_cycle_num_t                   eval1_ahead_q;
   logic signed   [HG_CYCLE_NS_W:0] eval1_within_q;
@@ -180,6 +196,7 @@ module hg_table_walker
   logic signed   [HG_CYCLE_NS_W:0] eval2_within_q;
   logic                            eval2_far_q;
   logic                            eval2_passed_q;
+  logic                            eval2_early_q;
   logic                            eval3_valid_q;
   candidate_t                      eval3_q;
   // the last stages read only synchronized and continuous time
@@ -188,11 +205,13 @@ module hg_table_walker
   /* verilator lint_on UNUSEDSIGNAL */
   hg_cycle_num_t                   eval3_target_q;
   rel_t                            eval3_rel_q;
+  logic                            eval3_early_q;
   logic                            eval4_valid_q;
   candidate_t                      eval4_q;
   hg_cycle_num_t                   eval4_target_q;
   logic                            eval4_due_q;
   logic                            eval4_passed_q;
+  logic                            eval4_early_q;
   logic          [           31:0] eval4_guard_q;
   logic          [           31:0] eval4_sync_low_q;
   logic                            eval4_sync_carry_q;
@@ -206,6 +225,7 @@ module hg_table_walker
   hg_cycle_num_t                   result_target_q;
   logic                            result_due_q;
   logic                            result_passed_q;
+  logic                            result_early_q;
   logic          [           31:0] result_time_q;
   hg_ns_t                          result_sync_q;
   hg_ns_t                          result_cont_q;
@@ -276,6 +296,8 @@ module hg_table_walker
     eval1_ahead_q <= eval0_q.cycle - time_q.cycle_num;
     eval1_within_q <= $signed({1'b0, eval0_q.entry.offset}) - $signed({1'b0, time_q.cycle_ns});
     eval1_target_q <= eval0_q.cycle - hg_cycle_num_t'(eval0_q.entry.next_cycle);
+    eval1_limit_cycles_q <= eval0_q.cycle - limit_cycle_q;
+    eval1_limit_ns_q <= {1'b0, eval0_q.entry.offset} < limit_ns_q;
 
     // whole cycles in ns, for one cycle behind to two ahead
     eval2_q <= eval1_q;
@@ -285,17 +307,20 @@ module hg_table_walker
     eval2_within_q <= eval1_within_q;
     eval2_far_q <= !eval1_ahead_q[31] && eval1_ahead_q > 32'd2;
     eval2_passed_q <= eval1_ahead_q[31] && !ahead_minus_one;
+    eval2_early_q <= eval1_limit_cycles_q[31] || (eval1_limit_cycles_q == '0 && eval1_limit_ns_q);
 
     eval3_q <= eval2_q;
     eval3_time_q <= eval2_time_q;
     eval3_target_q <= eval2_target_q;
     eval3_rel_q <= rel3;
+    eval3_early_q <= eval2_early_q;
 
     // due check and the low halves of both launch times
     eval4_q <= eval3_q;
     eval4_target_q <= eval3_target_q;
     eval4_due_q <= eval3_rel_q <= LEAD;
     eval4_passed_q <= eval3_rel_q < 0;
+    eval4_early_q <= eval3_early_q;
     eval4_guard_q <= guard_rel[31:0];
     eval4_cont_q <= eval3_time_q.continuous_ns[31:0];
     {eval4_sync_carry_q, eval4_sync_low_q} <= {1'b0, eval3_time_q.now.ns[31:0]}
@@ -310,6 +335,7 @@ module hg_table_walker
     result_target_q <= eval4_target_q;
     result_due_q <= eval4_due_q;
     result_passed_q <= eval4_passed_q;
+    result_early_q <= eval4_early_q;
     result_time_q <= eval4_cont_q + eval4_guard_q;
     result_sync_q <= {
       eval4_sync_high_q + eval4_rel_high_q + 32'(eval4_sync_carry_q), eval4_sync_low_q
@@ -394,7 +420,7 @@ module hg_table_walker
 
     // results
     if (state_q == WALK_SEEK && result) begin
-      if (!result_due_q) begin
+      if (!result_due_q && !(limit_active_q && result_early_q)) begin
         state_d        = WALK_RUN;
         gen_d          = gen_q + 1'b1;
         cursor_cycle_d = result_q.cycle;
@@ -487,6 +513,52 @@ module hg_table_walker
     end
   end
 
+  // start limit, brought into the cycle by one subtraction per core cycle
+  logic                     seek_begins;
+  logic                     seek_ends;
+  logic [HG_CYCLE_NS_W+1:0] limit_left;
+
+  assign seek_begins = state_q == WALK_IDLE && time_live;
+  assign seek_ends   = state_q == WALK_SEEK && state_d == WALK_RUN;
+  assign limit_left  = {1'b0, limit_ns_q} - {2'b00, time_q.cycle_len_ns};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fresh_q        <= 1'b1;
+      limit_active_q <= 1'b0;
+      limit_busy_q   <= 1'b0;
+      start_check_q  <= 1'b0;
+      limit_cycle_q  <= '0;
+      limit_ns_q     <= '0;
+    end else begin
+      fresh_q <= !epoch_i.running || (fresh_q && !seek_ends);
+
+      if (!time_live || seek_ends) begin
+        limit_active_q <= 1'b0;
+        limit_busy_q   <= 1'b0;
+      end else if (seek_begins && fresh_q) begin
+        limit_active_q <= 1'b1;
+        limit_busy_q   <= 1'b1;
+        limit_cycle_q  <= time_q.cycle_num;
+        limit_ns_q     <= {1'b0, time_q.cycle_ns} + START_MARGIN;
+      end else if (limit_busy_q) begin
+        if (limit_left[HG_CYCLE_NS_W+1]) begin
+          limit_busy_q <= 1'b0;
+        end else begin
+          limit_cycle_q <= limit_cycle_q + 1'b1;
+          limit_ns_q    <= limit_left[HG_CYCLE_NS_W:0];
+        end
+      end
+
+      // the first entry handed over after a start seek
+      if (!time_live || hand_over) begin
+        start_check_q <= 1'b0;
+      end else if (seek_ends && limit_active_q) begin
+        start_check_q <= 1'b1;
+      end
+    end
+  end
+
   assign entry_stream_o         = result_q.entry.stream;
   assign entry_target_o         = result_target_q;
   assign entry_launch_ns_o      = result_sync_q;
@@ -501,6 +573,8 @@ module hg_table_walker
   `HG_INVARIANT(a_read_returns, clk_i, rst_ni, read_valid_i == (issued_q && !issued_placeholder_q))
   `HG_INVARIANT(a_hand_over_runs, clk_i, rst_ni, !entry_valid_o || time_live)
   `HG_INVARIANT(a_no_load_while_pending, clk_i, rst_ni, !(need_load_q && loaded_valid_q))
+  `HG_INVARIANT(a_start_seek_waits, clk_i, rst_ni, !limit_busy_q || !issue)
+  `HG_INVARIANT(a_start_margin, clk_i, rst_ni, !(hand_over && start_check_q && result_early_q))
   `HG_ASSERT(a_entry_held, clk_i, rst_ni,
              entry_valid_o && !entry_ready_i |=> entry_valid_o || !time_live || reload)
   `HG_ASSERT(a_hand_over_in_lead, clk_i, rst_ni, hand_over |-> $signed
