@@ -522,9 +522,12 @@ module hg_table_walker
   assign seek_ends   = state_q == WALK_SEEK && state_d == WALK_RUN;
   assign limit_left  = {1'b0, limit_ns_q} - {2'b00, time_q.cycle_len_ns};
 
+  // Fresh resets low, so a proof harness can start with a running schedule
+  // and a plain seek. In the switch the schedule is stopped out of reset,
+  // which sets it before any start.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fresh_q        <= 1'b1;
+      fresh_q        <= 1'b0;
       limit_active_q <= 1'b0;
       limit_busy_q   <= 1'b0;
       start_check_q  <= 1'b0;
