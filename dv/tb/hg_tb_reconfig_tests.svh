@@ -303,8 +303,10 @@ class hg_reconfig_tests;
     end
     sched.start(0, cycle_start(first_cycle) + 23500.0);
     traffic_until = 64'h7fff_ffff;
+
+    // the seek after the start passes over the entries of the next cycle's first 10.8 us
     fork
-      traffic(first_cycle + 1, long_frames);
+      traffic(first_cycle + 2, long_frames);
     join_none
 
     // maintenance, flight, degraded and round again, each loaded into the shadow bank once

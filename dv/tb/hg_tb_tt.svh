@@ -3,6 +3,7 @@ localparam int unsigned TtEntries = 1024;
 localparam int unsigned TtLeadNs = 256;
 localparam int unsigned TtHandleSlackNs = 40;
 localparam int unsigned TtAdmissionNs = 512;
+localparam int unsigned TtStartMarginNs = 12288;
 localparam int unsigned TtGapNs = 12;
 localparam int unsigned TtLaunchErrorNs = 8;
 localparam real TtAccuracyNs = 6.4;
@@ -166,9 +167,10 @@ class hg_tt_model;
     end
   endfunction
 
-  // the seek after a start passes every entry whose handling time has been reached when it
-  // is read, one entry per core cycle from entry 0 of the current cycle
-  function void start(real at_ns, real margin_ns = 100.0);
+  // A seek passes every entry whose handling time has been reached when it is read, one
+  // entry per core cycle from entry 0 of the current cycle. The seek after a start of the
+  // schedule passes every entry due less than pass_ns after the start instead.
+  function void start(real at_ns, real margin_ns = 100.0, real pass_ns = 0.0);
     running = 1'b1;
     stop_ns = 1.0e30;
     for (int port = 0; port < MacPorts; port++) begin
@@ -177,6 +179,10 @@ class hg_tt_model;
       cursor_valid[port] = 1'b1;
       cursor_cycle[port] = cycle;
       cursor_index[port] = 0;
+      if (pass_ns > 0.0) begin
+        pass_start(port, at_ns + pass_ns, margin_ns);
+        continue;
+      end
       for (int index = 0; index < count; index++) begin
         real handle_ns = entry_time(port, cycle, index) - TtLeadNs;
         real read_ns = at_ns + real'(index) * model.ns_per_cycle;
@@ -190,6 +196,35 @@ class hg_tt_model;
       if (cursor_index[port] == count) begin
         cursor_index[port] = 0;
         cursor_cycle[port] = cycle + 1;
+      end
+    end
+  endfunction
+
+  // an empty table's placeholder lies 64 ns before the end of its cycle
+  function void pass_start(int port, real limit_ns, real margin_ns);
+    forever begin
+      longint cycle = cursor_cycle[port];
+      int count = tables[bank_of(cycle)][port].size();
+      real entry_ns;
+      if (count == 0) begin
+        if (real'(cycle + 1) * real'(cycle_len) - 64.0 >= limit_ns) break;
+        cursor_cycle[port]++;
+        continue;
+      end
+      entry_ns = entry_time(port, cycle, cursor_index[port]);
+      if (entry_ns > limit_ns - margin_ns && entry_ns < limit_ns + margin_ns)
+        tb_error($sformatf(
+                 "tt model: port %0d entry %0d at %.0f ns too close to the start limit %.0f ns",
+                 port,
+                 cursor_index[port],
+                 entry_ns,
+                 limit_ns
+                 ));
+      if (entry_ns >= limit_ns) break;
+      cursor_index[port]++;
+      if (cursor_index[port] == count) begin
+        cursor_index[port] = 0;
+        cursor_cycle[port]++;
       end
     end
   endfunction
@@ -711,7 +746,7 @@ class hg_tt_api;
     write_control(1'b0, bank, 1'b1);
     model.active_bank = bank;
     tt.active_bank = bank;
-    tt.start(at_ns);
+    tt.start(at_ns, 100.0, real'(TtStartMarginNs));
     bus.read(RegSchedResult, value);
     if (value[3:0] != SchedResultStarted)
       tb_error($sformatf("schedule start: SCHED_RESULT %0d", value[3:0]));

@@ -27,6 +27,8 @@ bit pending_m = 0;
 bit active_m = 0;
 longint since_m = 0;
 bit guard_checks = 1;
+// entries before this time were passed over by the seek after a start
+longint start_limit_ns = 0;
 
 function automatic bit bank_of(longint cycle);
   if (pending_m && cycle >= pending_cycle_m) return !active_m;
@@ -220,7 +222,7 @@ function automatic void check_guard(longint start, longint stop);
     for (int unsigned i = 0; i < table_len[bank]; i++) begin
       longint at_ns;
       at_ns = cycle * cycle_len + table_offset[bank][i];
-      if (start < at_ns && stop + GUARD_NS > at_ns) begin
+      if (at_ns >= start_limit_ns && start < at_ns && stop + GUARD_NS > at_ns) begin
         error($sformatf("lower frame %0d to %0d meets the entry at %0d", start, stop, at_ns));
       end
     end

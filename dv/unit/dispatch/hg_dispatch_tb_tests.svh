@@ -144,7 +144,8 @@ task automatic start_schedule(longint at_ns);
   end
   epoch.running <= 1'b1;
   model_live = 1;
-  model_seek(now_ns() + 256 + 60);
+  start_limit_ns = now_ns() + 12288;
+  model_seek(start_limit_ns);
 endtask
 
 task automatic run_cycles(int unsigned cycles);
