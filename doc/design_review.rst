@@ -4,7 +4,8 @@ Design review
 Before any RTL was written, concrete cases were worked through the
 microarchitecture to find faults, and a second pass added the cases marked
 R2. Cases marked R3 were found while the time-triggered, reconfiguration and
-synchronization units were built and proved. Every finding that held is listed
+synchronization units were built and proved, and cases marked R4 in a code
+review of the finished RTL. Every finding that held is listed
 below with the fix taken and the test or run that covers it.
 
 Severity is high for a lost, duplicated, late or corrupted frame or a hang,
@@ -211,3 +212,34 @@ and medium for a budget or a target that could not be met as planned.
      - No test places a jumbo frame at the commit point yet (listed in the
        known issues). ``reconfig_refusals`` checks the new margin's ``LATE``
        and ``SHORT_CYCLE`` limits.
+   * - R4-1
+     - A forwarded sync frame whose start was late (``LATE_LAUNCH``) left with
+       the residence time of its launch time, so its correction was short by
+       the lateness and every clock downstream took a wrong time.
+     - high
+     - The transmitter knows at the start that a sync frame is late. It then
+       sends the start, preamble and SFD followed by an error character, drops
+       the frame's bytes and reports the frame, which is counted as
+       ``LATE_LAUNCH`` and ``SYNC_LATE`` and never as ``SENT``.
+     - Top-level test ``sync_late_launch`` (a TT sync frame made late on
+       purpose, the error character on the wire and both counts), which also
+       counts the ``LATE_LAUNCH`` cover point of ``make coverage``.
+   * - R4-2
+     - A write of ``SYNC_CYCLE_LEN`` or ``SYNC_CLOSE_DELAY`` while
+       synchronization ran let records be checked against the old collection
+       number for about 70 core cycles.
+     - high
+     - Both registers refuse a write while ``SYNC_ENABLE`` is 1 (SLVERR and
+       ``IRQ_STATUS.WRITE_REFUSED``).
+     - Top-level test ``sync_settings`` (writes refused while enabled and
+       taken while disabled).
+   * - R4-3
+     - A host sync frame whose input paused for more than 8,192 ns inside the
+       frame across a step gave a reading that mixed times from before and
+       after the step.
+     - high
+     - The ingress port marks every frame in flight when a step or set takes
+       effect, and the synchronization unit counts a marked record as
+       ``STEP``.
+     - Top-level test ``sync_settings`` (a host sync frame paused across a
+       time set, counted in ``SYNC_DROP_STEP``).

@@ -201,6 +201,25 @@ their launch time. TT frames, sync frames of every class and the first RC or
 BE frame after an entry that sent nothing carry one (see Time-triggered
 dispatch). A frame whose launch time has already passed when the
 transmitter could start it is sent at once and counted as ``LATE_LAUNCH``.
+A frame starts late when its start character is placed in a later transmit
+cycle than its launch time, or in the same cycle on a later lane.
+
+A sync frame that would start late is not sent, because its correction field
+holds the residence time of its launch time (see Transparent clock). In the
+cycle and lane where the transmitter can start it, the transmitter sends the
+start character, the six preamble bytes and the SFD, then the error character
+(0xFE, control) in the next lane and idle after it, and discards the frame's
+bytes as they arrive. No byte of the frame leaves the port. The deficit idle
+count treats the error character as the last byte of a frame, as after an
+underrun. The frame is counted twice: as ``LATE_LAUNCH`` with zero bytes and
+as ``SYNC_LATE`` with its stored length as bytes. It is never counted as
+``SENT``. A late frame that is not a sync frame is sent whole and counted as
+``LATE_LAUNCH`` and as ``SENT``. A sync frame without a launch time (on the
+host output) is never late.
+
+A launch is late when the transmitter is still busy at the launch time with
+a frame that no guard held back, for example at an entry within the longest
+frame time of a schedule start (see Stopped and unsynchronized operation).
 
 The fetch latency is at most 160 ns. It is measured from the core cycle in
 which an idle egress port accepts a frame from its dispatcher to the start
@@ -526,6 +545,12 @@ are not included in the lost-cell count.
      - A frame was ended with an error character because the transmit FIFO
        ran dry. Such a frame is never counted as ``SENT``. Its stored length
        is counted as bytes.
+   * - 10
+     - ``SYNC_LATE``
+     - A sync frame that would have started late was replaced on the wire by
+       a start, preamble, SFD and error character (see XGMII transmit). It is
+       also counted as ``LATE_LAUNCH`` and never as ``SENT``. Its stored
+       length is counted as bytes.
 
 Time
 ----

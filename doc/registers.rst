@@ -622,7 +622,7 @@ byte count, and the stream block with a dropped-frame count as well.
      - One frame and its length for every egress event of port ``p`` under
        its kind, from the egress port and, for MAC ports, from the
        dispatcher. ``QUEUE_DISCARD`` counts every discarded frame with zero
-       bytes. Rows of kinds 10 to 15 stay zero.
+       bytes. Rows of kinds 11 to 15 stay zero.
    * - 2
      - Stream
      - stream (0 to ``STREAMS`` - 1)
@@ -770,8 +770,10 @@ clear of the same bit fall in the same cycle the bit stays set.
      - A table command completes.
    * - 11
      - ``WRITE_REFUSED``
-     - A write is refused by the bank lock: ``BE_RATE``, ``BE_BURST``, a
-       ``STREAM_WRITE``, ``TABLE_LENGTH`` or a dispatch entry write.
+     - A write is refused by the bank lock (``BE_RATE``, ``BE_BURST``, a
+       ``STREAM_WRITE``, ``TABLE_LENGTH`` or a dispatch entry write), or a
+       write of ``SYNC_CYCLE_LEN`` or ``SYNC_CLOSE_DELAY`` is refused while
+       ``SYNC_ENABLE`` is 1.
    * - 12
      - ``INJECT_DONE``
      - An armed error injection has been done.

@@ -8,7 +8,10 @@ read-only registers and accesses to unmapped offsets in this region complete
 with SLVERR and change nothing, and such reads return zero. Bits not listed
 read as zero and ignore writes. A write takes effect in the cycle after the
 access is performed, and the whole 32-bit word is written whatever the byte
-strobes.
+strobes. A write of ``SYNC_CYCLE_LEN`` or ``SYNC_CLOSE_DELAY`` performed while
+``CONTROL.SYNC_ENABLE`` is 1 completes with SLVERR, changes nothing and sets
+``IRQ_STATUS.WRITE_REFUSED``. Such a write while ``SYNC_ENABLE`` is 0 is
+always taken.
 
 .. list-table::
    :header-rows: 1
@@ -189,7 +192,5 @@ strobes.
        (reset 3).
 
 The counters and ``SYNC_MASTER_OFFSET`` change only while ``SYNC_ENABLE`` is 1.
-A write of ``SYNC_CYCLE_LEN`` or ``SYNC_CLOSE_DELAY`` empties the open
-collection, as specified under Integration cycles, even when the value does
-not change. A master configuration written while a record of that master is in
-the unit's pipeline may apply to that record or not.
+A master configuration written while a record of that master is in the unit's
+pipeline may apply to that record or not.

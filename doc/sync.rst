@@ -119,7 +119,9 @@ record that passes every check is accepted. It is counted under its master
    * - 1
      - ``STEP``
      - The record reaches the unit less than 8,192 ns (continuous time) after
-       a step or set of synchronized time took effect.
+       a step or set of synchronized time took effect, or a step or set took
+       effect in or after the core cycle in which the ingress port accepted
+       the first word or beat of the record's frame.
    * - 2
      - ``MALFORMED``
      - The frame is malformed.
@@ -142,7 +144,11 @@ record that passes every check is accepted. It is counted under its master
 
 Past coldstart means the ``INTEGRATING`` and ``SYNCHRONIZED`` states. The first
 check makes sure that no reading mixes times from before and after a step,
-because a frame is stamped at its start and may end after the step.
+because a frame is stamped at its start and may end after the step. An XGMII
+frame lasts at most about 7.4 us, so the 8,192 ns period alone covers it. A
+frame on the host input can pause for any length of time between beats, so a
+host sync frame whose input pauses across a step or set is also counted under
+``STEP``, however long the pause.
 
 Integration cycles
 ~~~~~~~~~~~~~~~~~~
@@ -162,14 +168,17 @@ that reaches the unit within eight core cycles of a close may join either of
 the two collections, so tests keep frames clear of that point.
 
 The close points are worked out again, and the open collection is emptied,
-when synchronization is enabled, when a step or set of synchronized time takes
-effect, and when ``SYNC_CYCLE_LEN`` or ``SYNC_CLOSE_DELAY`` is written. The
-work takes at most 100 core cycles, during which no collection closes. The
+when synchronization is enabled and when a step or set of synchronized time
+takes effect. The work takes at most 100 core cycles, during which no
+collection closes. The
 next close is then the first point of the form c x L + D after the time at
 which the work started. When that time is below D, the next close is L after
 it and its collection number is 1. L must be at most 10^9 ns and at least
 D + 16,384 ns, so that a step made at a close has taken effect and settled
-before the next cycle's frames arrive.
+before the next cycle's frames arrive. ``SYNC_CYCLE_LEN`` and
+``SYNC_CLOSE_DELAY`` can be written only while ``SYNC_ENABLE`` is 0, and a
+write while it is 1 is refused (see the register map). The settings therefore
+never change while records are checked.
 
 Fault-tolerant average
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -340,8 +349,11 @@ frame. Whether a frame is a sync frame is decided at ingress, so the egress
 port edits exactly the frames that the ingress port edited.
 
 The launch time of a TT sync frame is its entry's time, and that of a sync
-frame in an RC or BE queue is its projected start. A sync frame whose start is
-late (``LATE_LAUNCH``) still carries the residence time of its launch time, so
-its correction is short by the lateness. Sync frames delivered on the host
+frame in an RC or BE queue is its projected start. A sync frame that would
+start later than its launch time would carry a correction short by the
+lateness, so the transmitter replaces it on the wire by a start, preamble,
+SFD and error character, and it is counted as ``LATE_LAUNCH`` and
+``SYNC_LATE`` (see XGMII transmit). Every sync frame that leaves an XGMII port
+whole therefore started at its launch time. Sync frames delivered on the host
 output carry no launch time and are not edited, so they keep the stored value
 of the field.

@@ -277,6 +277,7 @@
 #define HG_EG_GAP_DROP      7u
 #define HG_EG_TT_EMPTY      8u
 #define HG_EG_UNDERRUN      9u
+#define HG_EG_SYNC_LATE     10u
 
 /* schedule and reconfiguration, 0x0A00 to 0x0AFF */
 #define HG_REG_SCHED_COMMAND    0x0A00u
