@@ -29,7 +29,10 @@ ${HG_ROOT}/rtl/sync/hg_sync_collect.sv
 ${HG_ROOT}/rtl/sync/hg_sync_average.sv
 ${HG_ROOT}/rtl/sync/hg_sync_servo.sv
 ${HG_ROOT}/rtl/sync/hg_sync.sv
+${HG_ROOT}/rtl/port/hg_ingress_pkg.sv
 ${HG_ROOT}/rtl/port/hg_ingress_fifo.sv
+${HG_ROOT}/rtl/port/hg_ingress_input.sv
+${HG_ROOT}/rtl/port/hg_ingress_lookup.sv
 ${HG_ROOT}/rtl/port/hg_ingress_port.sv
 ${HG_ROOT}/rtl/port/hg_egress_pkg.sv
 ${HG_ROOT}/rtl/port/hg_egress_fifo.sv
