@@ -16,6 +16,8 @@ module hg_regs_sync
     /* verilator lint_on UNUSEDSIGNAL */
     output logic        rsp_valid_o,
     output hg_reg_rsp_t rsp_o,
+    input  logic        enable_i,
+    output logic        write_refused_o,
 
     output hg_sync_cfg_t    cfg_o,
     output logic            config_write_o,
@@ -83,6 +85,7 @@ module hg_regs_sync
   hg_sync_cfg_t cfg_q;
   logic         config_write_q;
   logic         writable;
+  logic         locked;
 
   always_comb begin
     writable = 1'b0;
@@ -94,6 +97,11 @@ module hg_regs_sync
       end
     end
   end
+
+  // The close points take about 70 cycles to follow a change of these two,
+  // so they are refused while records are checked.
+  assign locked = enable_i && in_region && !master_area
+                  && (word == REG_CYCLE_LEN || word == REG_CLOSE_DELAY);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -111,7 +119,7 @@ module hg_regs_sync
       config_write_q    <= 1'b0;
     end else begin
       config_write_q <= 1'b0;
-      if (access && req_i.write && writable) begin
+      if (access && req_i.write && writable && !locked) begin
         if (master_area) begin
           if (master_word == 2'd0) begin
             cfg_q.master[master].enable <= req_i.wdata[0];
@@ -238,15 +246,18 @@ module hg_regs_sync
   // one response per request, in the next cycle
   logic        rsp_valid_q;
   hg_reg_rsp_t rsp_q;
+  logic        refused_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rsp_valid_q <= 1'b0;
       rsp_q       <= '0;
+      refused_q   <= 1'b0;
     end else begin
       rsp_valid_q <= access;
+      refused_q   <= access && req_i.write && locked;
       if (access) begin
-        rsp_q.error <= req_i.write ? !writable : !read_hit;
+        rsp_q.error <= req_i.write ? !writable || locked : !read_hit;
         rsp_q.rdata <= (req_i.write || !read_hit) ? '0 : read_data;
       end
     end
@@ -262,14 +273,19 @@ module hg_regs_sync
     end
   end
 
-  assign req_ready_o    = 1'b1;
-  assign rsp_valid_o    = rsp_valid_q;
-  assign rsp_o          = rsp_q;
-  assign cfg_o          = cfg_q;
-  assign config_write_o = config_write_q;
-  assign sync_state_o   = sync_state_q;
+  assign req_ready_o     = 1'b1;
+  assign rsp_valid_o     = rsp_valid_q;
+  assign rsp_o           = rsp_q;
+  assign write_refused_o = refused_q;
+  assign cfg_o           = cfg_q;
+  assign config_write_o  = config_write_q;
+  assign sync_state_o    = sync_state_q;
 
   `HG_ASSERT(a_sync_one_rsp, clk_i, rst_ni, req_valid_i && req_ready_o |=> rsp_valid_o)
+  `HG_ASSERT(a_locked_cycle_len, clk_i, rst_ni, access && req_i.write && locked |=> $stable
+                                                (cfg_q.cycle_len))
+  `HG_ASSERT(a_locked_close_delay, clk_i, rst_ni, access && req_i.write && locked |=> $stable
+                                                  (cfg_q.close_delay))
   `HG_ASSERT(a_reason_counted, clk_i, rst_ni, record_event_i |-> 32'(record_reason_i) <= REASONS)
 
 endmodule

@@ -434,6 +434,7 @@ package hg_pkg;
     hg_stream_t             stream;
     logic [HG_MASTER_W-1:0] master;
     logic                   malformed;
+    logic                   stepped;
     hg_cycle_num_t          int_cycle;
     hg_ns_t                 master_ns;
     logic [63:0]            correction;

@@ -396,6 +396,24 @@ module hg_ingress_port
 
   assign frames_next = frames_q + FRAME_COUNT_W'(start) - FRAME_COUNT_W'(retire);
 
+  // A host frame can pause for longer than the settle time after a step, so
+  // every frame in flight when a step takes effect is marked. Frames retire in
+  // start order, so the marked ones are always the oldest.
+  logic [FRAME_COUNT_W-1:0] stepped_frames_q;
+  logic                     frame_stepped;
+
+  assign frame_stepped = stepped_frames_q != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stepped_frames_q <= '0;
+    end else if (timebus_i.stepped) begin
+      stepped_frames_q <= frames_next;
+    end else if (retire && frame_stepped) begin
+      stepped_frames_q <= stepped_frames_q - 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (retire) begin
       record_q.port    <= PORT;
@@ -421,6 +439,7 @@ module hg_ingress_port
     sync_record.stream     = response.stream;
     sync_record.master     = sync_master;
     sync_record.malformed  = sync_malformed;
+    sync_record.stepped    = frame_stepped;
     sync_record.int_cycle  = sync_int_cycle;
     sync_record.master_ns  = sync_master_ns;
     sync_record.correction = sync_correction;
@@ -469,5 +488,6 @@ module hg_ingress_port
   `HG_ASSERT(a_chain_expected, clk_i, rst_ni, chain_valid_i |-> frames_q != '0)
   `HG_ASSERT(a_lookup_in_flight, clk_i, rst_ni, lookup_valid_o |-> frames_q != '0)
   `HG_INVARIANT(a_frames_bounded, clk_i, rst_ni, 32'(frames_q) <= FRAMES)
+  `HG_INVARIANT(a_stepped_bounded, clk_i, rst_ni, stepped_frames_q <= frames_q)
 
 endmodule

@@ -25,6 +25,7 @@ module hg_sync
     output logic        reg_rsp_valid_o,
     output hg_reg_rsp_t reg_rsp_o,
     output logic        state_irq_o,
+    output logic        write_refused_o,
 
     output logic          step_valid_o,
     output hg_ns_t        step_ns_o,
@@ -67,6 +68,8 @@ module hg_sync
       .req_i          (reg_req_i),
       .rsp_valid_o    (reg_rsp_valid_o),
       .rsp_o          (reg_rsp_o),
+      .enable_i       (enable_i),
+      .write_refused_o(write_refused_o),
       .cfg_o          (cfg),
       .config_write_o (config_write),
       .status_i       (status),

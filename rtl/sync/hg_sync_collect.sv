@@ -111,7 +111,7 @@ module hg_sync_collect
 
   always_ff @(posedge clk_i) begin
     if (record_valid_i) begin
-      settle1_q <= settle_q || stepped_i;
+      settle1_q <= settle_q || stepped_i || record_i.stepped;
       malformed1_q <= record_i.malformed;
       source1_q    <= source.enable && source.port == record_i.port
                       && source.stream == record_i.stream;

@@ -738,6 +738,8 @@ module hg_top
   logic        sync_rsp_valid;
   hg_reg_rsp_t sync_rsp;
   logic        sync_state;
+  logic        sync_write_refused;
+  logic        any_write_refused;
 
   hg_reconfig #(
     .MAC_PORTS        (MAC_PORTS),
@@ -796,6 +798,7 @@ module hg_top
     .reg_rsp_valid_o  (sync_rsp_valid),
     .reg_rsp_o        (sync_rsp),
     .state_irq_o      (sync_state),
+    .write_refused_o  (sync_write_refused),
     .step_valid_o     (sync_step_valid),
     .step_ns_o        (sync_step_ns),
     .increment_o      (sync_increment),
@@ -803,6 +806,8 @@ module hg_top
   );
 
   // management
+  assign any_write_refused = write_refused || sync_write_refused;
+
   hg_mgmt #(
     .STREAMS (STREAMS)
   ) u_mgmt (
@@ -856,7 +861,7 @@ module hg_top
     .sync_req_o             (sync_req),
     .sync_rsp_valid_i       (sync_rsp_valid),
     .sync_rsp_i             (sync_rsp),
-    .sched_write_refused_i  (write_refused),
+    .sched_write_refused_i  (any_write_refused),
     .validate_done_i        (validate_done),
     .commit_activated_i     (commit_activated),
     .commit_refused_i       (commit_refused),
