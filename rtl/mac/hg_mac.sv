@@ -34,7 +34,8 @@ module hg_mac
     output logic        rx_dropped_o,
     output logic        tx_late_o,
     output logic        tx_sent_o,
-    output logic        tx_underrun_o
+    output logic        tx_underrun_o,
+    output logic        tx_sync_late_o
 );
 
   `include "hg_assert.svh"
@@ -126,6 +127,7 @@ module hg_mac
   logic                         tx_late;
   logic                         tx_sent;
   logic                         tx_underrun;
+  logic                         tx_sync_late;
 
   hg_async_fifo #(
       .WIDTH     ($bits(hg_tx_word_t)),
@@ -165,7 +167,8 @@ module hg_mac
       .xgmii_txc_o  (xgmii_txc_o),
       .late_o       (tx_late),
       .sent_o       (tx_sent),
-      .underrun_o   (tx_underrun)
+      .underrun_o   (tx_underrun),
+      .sync_late_o  (tx_sync_late)
   );
 
   hg_pulse_sync u_tx_late_sync (
@@ -193,6 +196,15 @@ module hg_mac
       .clk_dst_i (clk_core_i),
       .rst_dst_ni(rst_core_ni),
       .pulse_o   (tx_underrun_o)
+  );
+
+  hg_pulse_sync u_tx_sync_late_sync (
+      .clk_src_i (clk_tx_i),
+      .rst_src_ni(rst_tx_ni),
+      .pulse_i   (tx_sync_late),
+      .clk_dst_i (clk_core_i),
+      .rst_dst_ni(rst_core_ni),
+      .pulse_o   (tx_sync_late_o)
   );
 
   // the receive fifo needs neither its level nor marks

@@ -18,7 +18,8 @@ module hg_mac_tx
     output logic [ 7:0] xgmii_txc_o,
     output logic        late_o,
     output logic        sent_o,
-    output logic        underrun_o
+    output logic        underrun_o,
+    output logic        sync_late_o
 );
 
   `include "hg_assert.svh"
@@ -32,10 +33,11 @@ module hg_mac_tx
   localparam logic [7:0] PREAMBLE_CTRL = 8'h01;
   localparam logic [LEVEL_W-1:0] START_LEVEL = LEVEL_W'(16);
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     TX_IDLE,
     TX_DATA,
     TX_TAIL,
+    TX_ABORT,
     TX_DISCARD
   } tx_state_e;
 
@@ -78,6 +80,7 @@ module hg_mac_tx
   logic               frame_ready;
   logic               start;
   logic               late;
+  logic               abort;
 
   assign count_next = count_i + 1'b1;
   assign launch_diff = word_i.launch.count - count_next;
@@ -91,6 +94,10 @@ module hg_mac_tx
   assign start = (state_q == TX_IDLE) && word_valid_i && word_i.sof && frame_ready && launch_due &&
                  (start_half <= 3'd1);
   assign late = word_i.launch_valid && (!launch_now || (start_half[0] != word_i.launch.lane));
+
+  // A late sync frame would leave with a correction short by the lateness,
+  // so only its preamble goes out, closed by an error character.
+  assign abort = late && word_i.sync;
 
   // frame check sequence
   logic        crc_valid;
@@ -145,6 +152,7 @@ module hg_mac_tx
   logic [ 2:0] chunk_term;
   logic        chunk_sent;
   logic        chunk_short;
+  logic        chunk_abort;
   logic        pop;
 
   always_comb begin
@@ -162,6 +170,7 @@ module hg_mac_tx
     chunk_term  = '0;
     chunk_sent  = 1'b0;
     chunk_short = 1'b0;
+    chunk_abort = 1'b0;
     pop         = 1'b0;
     crc_valid   = 1'b0;
 
@@ -176,7 +185,7 @@ module hg_mac_tx
           deficit_d   = ($signed({1'b0, start_half}) == ready_half_q) ? exact_deficit_q : 2'd0;
           chunk_data  = PREAMBLE;
           chunk_ctrl  = PREAMBLE_CTRL;
-          state_d     = TX_DATA;
+          state_d     = abort ? TX_ABORT : TX_DATA;
         end else if (word_valid_i && !word_i.sof) begin
           pop = 1'b1;
         end
@@ -222,6 +231,15 @@ module hg_mac_tx
         chunk_term = tail_term_q;
         chunk_sent = 1'b1;
         state_d    = TX_IDLE;
+      end
+
+      TX_ABORT: begin
+        chunk_data  = {{7{XGMII_IDLE}}, XGMII_ERROR};
+        chunk_ends  = 1'b1;
+        chunk_term  = 3'd1;
+        chunk_abort = 1'b1;
+        word_held_d = 1'b0;
+        state_d     = (fifo_active_i && !word_q.eof) ? TX_DISCARD : TX_IDLE;
       end
 
       TX_DISCARD: begin
@@ -272,8 +290,9 @@ module hg_mac_tx
   assign sent_high_d = chunk_sent && out_offset && chunk_term[2];
   assign sent_o = out_offset ? sent_high_q || (chunk_sent && !chunk_term[2]) : chunk_sent;
 
-  // the error and terminate of an underrun always sit in the low half of the chunk
+  // the error and terminate of an underrun or abort always sit in the low half of the chunk
   assign underrun_o = chunk_short;
+  assign sync_late_o = chunk_abort;
 
   // The pin register has no reset, so a word launched before a reset stays
   // on the pins for its whole cycle and a frame reported by sent_o is never
@@ -323,6 +342,7 @@ module hg_mac_tx
 
   // checks
   `HG_COVER(c_underrun, clk_i, rst_ni, underrun_o)
+  `HG_COVER(c_sync_late, clk_i, rst_ni, sync_late_o)
   `HG_ASSERT(a_frame_starts_with_sof, clk_i, rst_ni,
              (state_q == TX_IDLE) && word_valid_i |-> word_i.sof)
   `HG_ASSERT(a_no_sof_inside_frame, clk_i, rst_ni, (state_q == TX_DATA) && pop |-> !word_i.sof)
@@ -330,6 +350,7 @@ module hg_mac_tx
   `HG_ASSERT(a_deficit_bounded, clk_i, rst_ni, ready_half_q <= 4'sd5)
   `HG_ASSERT(a_sent_high_shifted, clk_i, rst_ni, sent_high_q |-> out_offset)
   `HG_ASSERT(a_sent_running, clk_i, rst_ni, sent_o |-> running_q)
-  `HG_ASSERT(a_one_end, clk_i, rst_ni, !(sent_o && underrun_o))
+  `HG_ASSERT(a_one_end, clk_i, rst_ni, !(sent_o && underrun_o) && !(sent_o && sync_late_o))
+  `HG_ASSERT(a_sync_not_single_word, clk_i, rst_ni, start && word_i.sync |-> !word_i.eof)
 
 endmodule

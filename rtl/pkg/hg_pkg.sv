@@ -138,7 +138,8 @@ package hg_pkg;
     HG_EG_SCRUBBED      = 4'd6,
     HG_EG_GAP_DROP      = 4'd7,
     HG_EG_TT_EMPTY      = 4'd8,
-    HG_EG_UNDERRUN      = 4'd9
+    HG_EG_UNDERRUN      = 4'd9,
+    HG_EG_SYNC_LATE     = 4'd10
   } hg_eg_kind_e;
 
   // RAMs with ECC logs
@@ -171,6 +172,7 @@ package hg_pkg;
     logic [2:0]  last_bytes;
     logic        error;
     logic        launch_valid;
+    logic        sync;
     hg_stamp_t   launch;
     logic [63:0] data;
   } hg_tx_word_t;

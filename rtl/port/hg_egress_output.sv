@@ -55,6 +55,7 @@ module hg_egress_output
     input  logic               tx_late_i,
     input  logic               tx_sent_i,
     input  logic               tx_underrun_i,
+    input  logic               tx_sync_late_i,
 
     // transmit register, for the backlog
     output logic    tx_live_o,
@@ -176,6 +177,7 @@ module hg_egress_output
     out_word.sof          = out_sof_q;
     out_word.launch_valid = out_sof_q && launch_i;
     out_word.launch       = out_word.launch_valid ? stamp_head : '0;
+    out_word.sync         = out_word.launch_valid && desc_i.is_sync;
 
     case (out_state_q)
       HG_OUT_SEND: begin
@@ -342,7 +344,7 @@ module hg_egress_output
     assign event_in.port   = PORT;
     assign event_in.kind   = frame_end ? end_kind : HG_EG_LATE_LAUNCH;
     assign event_in.length = frame_end ? end_length : '0;
-    assign unused_reports  = tx_sent_i ^ tx_underrun_i;
+    assign unused_reports  = tx_sent_i ^ tx_underrun_i ^ tx_sync_late_i;
   end else begin : g_mac_ends
     logic        [$clog2(OUTSTANDING):0] ends_count;
     logic                                ends_valid;
@@ -359,6 +361,7 @@ module hg_egress_output
         .tx_active_i   (tx_active_i),
         .tx_sent_i     (tx_sent_i),
         .tx_underrun_i (tx_underrun_i),
+        .tx_sync_late_i(tx_sync_late_i),
         .live_o        (tx_live),
         .push_i        (frame_end),
         .push_wait_i   (event_reg && !tx_cut),

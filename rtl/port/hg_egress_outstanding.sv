@@ -14,6 +14,7 @@ module hg_egress_outstanding
     input  logic tx_active_i,
     input  logic tx_sent_i,
     input  logic tx_underrun_i,
+    input  logic tx_sync_late_i,
     output logic live_o,
 
     input  logic                      push_i,
@@ -65,30 +66,47 @@ module hg_egress_outstanding
       .count_o(count_o)
   );
 
-  // Reports arrive in frame order. A frame that runs dry on the wire reports
-  // an underrun in place of sent, while its end is still on its way to the
-  // transmitter, so one report can come before the end it belongs to.
-  logic               report;
-  logic               report_underrun;
-  logic               report_empty;
-  logic               report_full;
-  logic [COUNT_W-1:0] reports;
-  logic               reported;
-  logic               pop_waiting;
+  // Reports arrive in frame order. A frame that runs dry on the wire, or a
+  // late sync frame, reports in place of sent while its end is still on its
+  // way to the transmitter, so one report can come before the end it belongs
+  // to.
+  typedef enum logic [1:0] {
+    REPORT_SENT,
+    REPORT_UNDERRUN,
+    REPORT_SYNC_LATE
+  } report_e;
 
-  assign report   = tx_sent_i || tx_underrun_i;
+  logic                  report;
+  report_e               report_in;
+  report_e               report_head;
+  logic                  report_empty;
+  logic                  report_full;
+  logic    [COUNT_W-1:0] reports;
+  logic                  reported;
+  logic                  pop_waiting;
+
+  assign report   = tx_sent_i || tx_underrun_i || tx_sync_late_i;
   assign reported = !report_empty;
 
+  always_comb begin
+    report_in = REPORT_SENT;
+    if (tx_underrun_i) begin
+      report_in = REPORT_UNDERRUN;
+    end else if (tx_sync_late_i) begin
+      report_in = REPORT_SYNC_LATE;
+    end
+  end
+
   hg_egress_fifo #(
-      .T    (logic),
+      .T    (report_e),
       .DEPTH(FRAMES)
   ) u_reports (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .push_i (report),
-      .data_i (tx_underrun_i),
+      .data_i (report_in),
       .pop_i  (pop_waiting && reported),
-      .data_o (report_underrun),
+      .data_o (report_head),
       .empty_o(report_empty),
       .full_o (report_full),
       .count_o(reports)
@@ -129,8 +147,10 @@ module hg_egress_outstanding
     event_kind_o = head.kind;
     if (head.wait_sent && !reported) begin
       event_kind_o = HG_EG_RESET_DROP;
-    end else if (head.wait_sent && report_underrun) begin
+    end else if (head.wait_sent && report_head == REPORT_UNDERRUN) begin
       event_kind_o = HG_EG_UNDERRUN;
+    end else if (head.wait_sent && report_head == REPORT_SYNC_LATE) begin
+      event_kind_o = HG_EG_SYNC_LATE;
     end
   end
 
@@ -150,7 +170,8 @@ module hg_egress_outstanding
   `HG_INVARIANT(a_waiting_bound, clk_i, rst_ni, waiting_q <= count_o)
   `HG_INVARIANT(a_report_expected, clk_i, rst_ni, 32'(reports) <= 32'(waiting_q) + 1)
   `HG_INVARIANT(a_no_report_unpushed, clk_i, rst_ni, !report || reports <= waiting_q)
-  `HG_INVARIANT(a_one_report, clk_i, rst_ni, !(tx_sent_i && tx_underrun_i))
+  `HG_INVARIANT(a_one_report, clk_i, rst_ni,
+                32'(tx_sent_i) + 32'(tx_underrun_i) + 32'(tx_sync_late_i) <= 1)
   `HG_INVARIANT(a_report_room, clk_i, rst_ni, !report || !report_full)
   `HG_INVARIANT(a_no_wait_while_down, clk_i, rst_ni, !(push_i && push_wait_i) || !recover_q)
 

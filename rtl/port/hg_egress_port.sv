@@ -55,6 +55,7 @@ module hg_egress_port
     input  logic               tx_late_i,
     input  logic               tx_sent_i,
     input  logic               tx_underrun_i,
+    input  logic               tx_sync_late_i,
 
     output logic         eg_event_valid_o,
     input  logic         eg_event_ready_i,
@@ -397,6 +398,7 @@ module hg_egress_port
       .tx_late_i       (tx_late_i),
       .tx_sent_i       (tx_sent_i),
       .tx_underrun_i   (tx_underrun_i),
+      .tx_sync_late_i  (tx_sync_late_i),
       .tx_live_o       (tx_live),
       .tx_held_o       (tx_held),
       .first_load_o    (first_load),
@@ -433,7 +435,7 @@ module hg_egress_port
       .tx_cut_i          (tx_cut),
       .tx_eof_i          (tx_eof),
       .tx_length_i       (tx_length),
-      .tx_ended_i        (tx_sent_i || tx_underrun_i),
+      .tx_ended_i        (tx_sent_i || tx_underrun_i || tx_sync_late_i),
       .backlog_o         (backlog)
   );
 

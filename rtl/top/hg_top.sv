@@ -150,6 +150,7 @@ module hg_top
   logic [HG_PORTS-1:0]           tx_late;
   logic [HG_PORTS-1:0]           tx_sent;
   logic [HG_PORTS-1:0]           tx_underrun;
+  logic [HG_PORTS-1:0]           tx_sync_late;
 
   hg_count_t [HG_MAC_PORTS-1:0]  rx_count_gray;
   logic [HG_MAC_PORTS-1:0]       rx_active;
@@ -182,7 +183,8 @@ module hg_top
         .rx_dropped_o    (rx_dropped[port]),
         .tx_late_o       (tx_late[port]),
         .tx_sent_o       (tx_sent[port]),
-        .tx_underrun_o   (tx_underrun[port])
+        .tx_underrun_o   (tx_underrun[port]),
+        .tx_sync_late_o  (tx_sync_late[port])
       );
       assign rx_active[port] = in_active[port];
     end else begin : g_unused
@@ -197,6 +199,7 @@ module hg_top
       assign tx_late[port]       = 1'b0;
       assign tx_sent[port]       = 1'b0;
       assign tx_underrun[port]   = 1'b0;
+      assign tx_sync_late[port]  = 1'b0;
     end
   end
 
@@ -230,6 +233,7 @@ module hg_top
   assign tx_late[HG_HOST_PORT]   = 1'b0;
   assign tx_sent[HG_HOST_PORT]   = 1'b0;
   assign tx_underrun[HG_HOST_PORT] = 1'b0;
+  assign tx_sync_late[HG_HOST_PORT] = 1'b0;
 
   // time base
   hg_timebus_t                 timebus;
@@ -680,6 +684,7 @@ module hg_top
         .tx_late_i           (tx_late[port]),
         .tx_sent_i           (tx_sent[port]),
         .tx_underrun_i       (tx_underrun[port]),
+        .tx_sync_late_i      (tx_sync_late[port]),
         .eg_event_valid_o    (eg_event_valid[port]),
         .eg_event_ready_i    (eg_event_ready[port]),
         .eg_event_o          (eg_event[port])
