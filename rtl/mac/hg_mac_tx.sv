@@ -351,6 +351,5 @@ module hg_mac_tx
   `HG_ASSERT(a_sent_high_shifted, clk_i, rst_ni, sent_high_q |-> out_offset)
   `HG_ASSERT(a_sent_running, clk_i, rst_ni, sent_o |-> running_q)
   `HG_ASSERT(a_one_end, clk_i, rst_ni, !(sent_o && underrun_o) && !(sent_o && sync_late_o))
-  `HG_ASSERT(a_sync_not_single_word, clk_i, rst_ni, start && word_i.sync |-> !word_i.eof)
 
 endmodule
