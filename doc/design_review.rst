@@ -4,7 +4,8 @@ Design review
 Before any RTL was written, concrete cases were worked through the
 microarchitecture to find faults, and a second pass added the cases marked
 R2. Cases marked R3 were found while the time-triggered, reconfiguration and
-synchronization units were built and proved. Every finding that held is listed
+synchronization units were built and proved, and case R4-1 in a code review
+of the released RTL. Every finding that held is listed
 below with the fix taken and the test or run that covers it.
 
 Severity is high for a lost, duplicated, late or corrupted frame or a hang,
@@ -211,3 +212,17 @@ and medium for a budget or a target that could not be met as planned.
      - No test places a jumbo frame at the commit point yet (listed in the
        known issues). ``reconfig_refusals`` checks the new margin's ``LATE``
        and ``SHORT_CYCLE`` limits.
+   * - R4-1
+     - A double-bit error in a queue link discarded the rest of the queue but
+       kept the discarded frames' admission charge and left their cells out
+       of ``LOST_CELLS``. Repeated errors used up the share of the frames'
+       ingress port and class until every frame of it was refused, with
+       nothing visible to software.
+     - high
+     - Each queue counts the cells of the frames it owns per ingress port. A
+       discard returns their charge and adds them to ``LOST_CELLS``, with the
+       ``CELLS_LOST`` interrupt. A multicast frame is owned by the queue of
+       its lowest-numbered destination, so it is counted once. The recovery
+       is a core reset after the traffic has stopped.
+     - Top-level test ``queue_ecc`` (the error repeated until the port's
+       share would have been used up, forwarding and counters checked).

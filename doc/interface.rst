@@ -436,7 +436,7 @@ less lost cells. When a cell is refused, the frame stores nothing further and
 is dropped as ``BUFFER`` at admission. Its cells return to the pool.
 
 A frame's cells return to the pool when the last of its copies has been sent
-or discarded. After any period of exhaustion, when the congestion ends, every
+or discarded, except after a queue link error (see Queue link errors). After any period of exhaustion, when the congestion ends, every
 cell that is not lost returns, and forwarding continues at full rate.
 
 The buffer data and the cell links are protected by SECDED. A single-bit error
@@ -477,11 +477,6 @@ time and leaves at line rate from then on.
 When a frame's record sets ``pcp_rewrite`` and the frame carries an outer tag,
 the PCP field of that tag (bits 7:5 of byte 14) is replaced on egress. Nothing
 else in a frame is changed, except the correction field of sync frames.
-
-A double-bit error in a queue link discards the rest of that queue. The
-discarded frames are counted as ``QUEUE_DISCARD`` and their cells are lost
-until the next core reset. Their number is not known to the buffer, so they
-are not included in the lost-cell count.
 
 .. list-table:: Egress counter kinds
    :header-rows: 1
@@ -526,6 +521,75 @@ are not included in the lost-cell count.
      - A frame was ended with an error character because the transmit FIFO
        ran dry. Such a frame is never counted as ``SENT``. Its stored length
        is counted as bytes.
+
+Queue link errors
+~~~~~~~~~~~~~~~~~
+
+A queue's frames are chained through the queue link RAM of its egress port,
+and the link of a frame is read when that frame leaves the head of the queue.
+A single-bit error in the link is corrected and logged. A double-bit error
+discards every frame behind the broken link, which is every frame of the queue
+except the head frame whose link was read. The head frame is sent as usual,
+and a frame that reaches the queue after the error has been found is kept.
+
+The discarded frames cannot be freed, because their handles were held only in
+the broken chain. Each queue therefore counts the cells of the frames it owns,
+per ingress port. A queue owns a frame when its egress port is the
+lowest-numbered port among the frame's destinations, so a unicast frame is
+owned by its only queue and a multicast frame by exactly one of its queues.
+When a queue is discarded, its owned cells are handled in one step per
+ingress port that has any. Each step returns the cells' admission charge to
+that ingress port and the queue's class, taken from the shared charge first as
+for a freed frame, and adds the same number of cells to ``LOST_CELLS``. A step
+is made in a core cycle in which no freed frame returns its charge. Steps of
+different egress ports are taken in turn. ``FREE_CELLS`` does not change.
+
+A multicast frame with a discarded copy keeps its cells until the next core
+reset. The discarded copy sends no release, because its handle is lost, so the
+frame's reference count stops one short of its destinations for each
+discarded copy, while the other copies are sent and released as usual. When
+the owner's copy is among those discarded, the frame's cells and charge are
+handled by that queue's steps as above. When only copies of other ports are
+discarded, the cells stay in use and the charge stays with the ingress port
+until the next core reset, and neither ``LOST_CELLS`` nor ``FREE_CELLS``
+includes them.
+
+At every point in time, ``FREE_CELLS`` plus ``LOST_CELLS`` plus the cells in
+use equals ``CELLS`` (8,192). The cells in use are those of frames being
+received, of stored frames that still have a copy to send, of discarded frames
+whose steps are pending, and of multicast frames whose only discarded copies
+belong to ports other than the owner. The effects of one discarded queue are:
+
+.. list-table:: Effects of a queue discard
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Register or counter
+     - Change
+   * - Egress counter ``QUEUE_DISCARD`` of the port
+     - Frames increased by the number of discarded frames. Bytes unchanged.
+   * - ``ECC_UNCORR_COUNT`` of RAM 3
+     - Increased by 1.
+   * - ``ECC_FIRST`` (if not valid) and ``ECC_LAST`` of RAM 3
+     - ``ADDRESS`` is 8,192 times the egress port plus the head frame's
+       handle, ``UNCORR`` and ``VALID`` are set.
+   * - ``IRQ_STATUS``
+     - ``ECC_UNCORR`` bit 3 and ``QUEUE_DISCARD`` are set. ``CELLS_LOST`` is
+       set by each step.
+   * - ``LOST_CELLS``
+     - Increased by the cells of the discarded frames that the queue owns.
+   * - Admission charge of ingress port i and the queue's class
+     - Reduced by the cells of the discarded frames from port i that the
+       queue owns.
+   * - ``FREE_CELLS``
+     - Unchanged.
+
+Lost cells come back only with a core reset. They are taken from the shared
+pool, while every reserved share stays usable. To restore the full buffer,
+software stops every source of frames to the switch, waits for one cluster
+cycle length plus 1 ms so that every stored frame has been sent, asserts the
+core reset, waits for ``STATUS.READY`` and writes the configuration again.
+``LOST_CELLS`` then reads zero and ``FREE_CELLS`` reads 8,192.
 
 Time
 ----

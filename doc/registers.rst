@@ -134,7 +134,7 @@ registers are repeated for bank ``b`` = 0, 1, sharing registers for class
      - ``LOST_CELLS``
      - RO
      - 0x0
-     - [13:0] cells lost to link errors since reset.
+     - [13:0] cells lost to cell link and queue link errors since reset.
    * - 0x0020
      - ``CYCLE_LEN``
      - RW
@@ -685,7 +685,7 @@ Each SECDED-protected RAM has its own log.
      - Cell.
    * - 3
      - Queue links
-     - Cell whose link entry failed.
+     - 8,192 times the egress port plus the cell whose link entry failed.
 
 .. list-table:: ``ECC_FIRST`` and ``ECC_LAST``
    :header-rows: 1
@@ -761,10 +761,11 @@ clear of the same bit fall in the same cycle the bit stays set.
      - A correctable error is logged for RAM ``r`` (bit 4 + ``r``).
    * - 8
      - ``CELLS_LOST``
-     - ``LOST_CELLS`` changes.
+     - ``LOST_CELLS`` increases, after a double-bit error in both copies of a
+       cell link or in a step of a queue discard.
    * - 9
      - ``QUEUE_DISCARD``
-     - A queue is discarded after a queue link error.
+     - A queue is discarded after a double-bit error in a queue link.
    * - 10
      - ``TBL_DONE``
      - A table command completes.

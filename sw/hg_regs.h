@@ -189,6 +189,10 @@
 #define HG_ECC_LOG_UNCORR      (1u << 30)
 #define HG_ECC_LOG_VALID       (1u << 31)
 
+/* queue link log address */
+#define HG_ECC_QLINK_PORT(a) (((a) >> 13) & 0xFu)
+#define HG_ECC_QLINK_CELL(a) ((a) & 0x1FFFu)
+
 /* DEFAULT_VID and DRR_QUANTUM */
 #define HG_VID_MASK             0x0FFFu
 #define HG_DRR_QUANTUM(be0, be1) \
