@@ -110,6 +110,9 @@ module hg_buffer_formal
       .inject_arm_i       (inject_arm_i & 3'b110),
       .inject_double_i    (inject_double_i),
       .inject_done_o      (),
+      .lost_valid_i       (1'b0),
+      .lost_ready_o       (),
+      .lost_i             ('0),
       .free_cells_o       (free_cells),
       .lost_cells_o       (lost_cells)
   );

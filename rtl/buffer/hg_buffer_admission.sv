@@ -20,10 +20,10 @@ module hg_buffer_admission
     input  hg_class_e request_class_i,
     output logic      grant_o,
 
-    input logic           return_valid_i,
-    input hg_port_t       return_port_i,
-    input hg_class_e      return_class_i,
-    input hg_cell_count_t return_cells_i
+    input logic                    return_valid_i,
+    input hg_port_t                return_port_i,
+    input hg_class_e               return_class_i,
+    input logic      [HG_CELL_W:0] return_cells_i
 );
 
   `include "hg_assert.svh"

@@ -55,6 +55,10 @@ module hg_buffer_manager
     input  logic                inject_double_i,
     output logic          [2:0] inject_done_o,
 
+    input  logic            lost_valid_i,
+    output logic            lost_ready_o,
+    input  hg_lost_charge_t lost_i,
+
     output logic [HG_CELL_W:0] free_cells_o,
     output logic [HG_CELL_W:0] lost_cells_o
 );
@@ -141,6 +145,39 @@ module hg_buffer_manager
       .inject_done_o       (inject_done_o[HG_RAM_DATA])
   );
 
+  // charge of discarded queues, taken in a cycle with no splice waiting. The
+  // choice does not wait for splice_ready, which would lengthen the path to
+  // the admission's entry select.
+  logic                          splice_taken;
+  logic                          lost_held_q;
+  hg_lost_charge_t               lost_q;
+  logic                          lost_taken;
+  logic                          return_valid;
+  hg_port_t                      return_port;
+  hg_class_e                     return_class;
+  logic            [HG_CELL_W:0] return_cells;
+
+  assign splice_taken = splice_valid && splice_ready;
+  assign lost_taken   = lost_held_q && !splice_valid;
+  assign lost_ready_o = !lost_held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lost_held_q <= 1'b0;
+      lost_q      <= '0;
+    end else if (!lost_held_q) begin
+      lost_held_q <= lost_valid_i;
+      lost_q      <= lost_i;
+    end else if (lost_taken) begin
+      lost_held_q <= 1'b0;
+    end
+  end
+
+  assign return_valid = splice_taken || lost_taken;
+  assign return_port  = splice_valid ? splice.in_port : lost_q.in_port;
+  assign return_class = splice_valid ? splice.tclass : lost_q.tclass;
+  assign return_cells = splice_valid ? (HG_CELL_W + 1)'(splice.cells) : lost_q.cells;
+
   hg_buffer_admission #(
       .CELLS(CELLS)
   ) u_admission (
@@ -154,10 +191,10 @@ module hg_buffer_manager
       .request_port_i (admit_port),
       .request_class_i(admit_class),
       .grant_o        (admit_grant),
-      .return_valid_i (splice_valid && splice_ready),
-      .return_port_i  (splice.in_port),
-      .return_class_i (splice.tclass),
-      .return_cells_i (splice.cells)
+      .return_valid_i (return_valid),
+      .return_port_i  (return_port),
+      .return_class_i (return_class),
+      .return_cells_i (return_cells)
   );
 
   // free lists and cell links
@@ -209,6 +246,7 @@ module hg_buffer_manager
       .alloc_count_o   (alloc_count),
       .alloc_cell_o    (alloc_cell),
       .alloc_take_i    (alloc_take),
+      .lost_add_i      (lost_taken ? lost_q.cells : '0),
       .free_cells_o    (free_cells_o),
       .lost_cells_o    (lost_cells_o)
   );
@@ -326,7 +364,8 @@ module hg_buffer_manager
       cells_out_q <= '0;
     end else begin
       cells_out_q <= cells_out_q + (HG_CELL_W + 1)'(alloc_take)
-                   - ((splice_valid && splice_ready) ? (HG_CELL_W + 1)'(splice.cells) : '0);
+                   - (splice_taken ? (HG_CELL_W + 1)'(splice.cells) : '0)
+                   - (lost_taken ? lost_q.cells : '0);
     end
   end
 
@@ -334,6 +373,7 @@ module hg_buffer_manager
                 32'(free_cells_o) + 32'(lost_cells_o) + 32'(cells_out_q) == CELLS)
 `endif
 
+  `HG_ASSERT(a_lost_not_empty, clk_i, rst_ni, !lost_valid_i || lost_i.cells != '0)
   `HG_ASSERT(a_no_desc_write_during_init, clk_i, rst_ni, !(init_active_q && desc_wr_valid_i))
   `HG_ASSERT(a_cells_legal, clk_i, rst_ni,
              CELLS % LISTS == 0 && CELLS >= 2 * LISTS && (1 << CELL_AW) == CELLS)

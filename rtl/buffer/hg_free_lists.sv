@@ -37,6 +37,7 @@ module hg_free_lists
     output hg_cell_t                      alloc_cell_o,
     input  logic                          alloc_take_i,
 
+    input  logic [HG_CELL_W:0] lost_add_i,
     output logic [HG_CELL_W:0] free_cells_o,
     output logic [HG_CELL_W:0] lost_cells_o
 );
@@ -183,7 +184,7 @@ module hg_free_lists
       end
 
       smallest_q <= smallest_d;
-      lost_q <= lost_q + lost_now;
+      lost_q <= lost_q + lost_now + lost_add_i;
       free_total_q <= free_total_q - lost_now - count_t'(alloc_take_i)
                     + (splice_fire ? count_t'(splice_cells_i) : count_t'(0));
     end

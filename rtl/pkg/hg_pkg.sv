@@ -342,7 +342,15 @@ package hg_pkg;
     hg_cell_t      handle;
     hg_len_t       length;
     logic          is_sync;
+    hg_port_t      in_port;
   } hg_enq_t;
+
+  // charge of discarded frames that a queue owned, returned per ingress port
+  typedef struct packed {
+    hg_port_t           in_port;
+    hg_class_e          tclass;
+    logic [HG_CELL_W:0] cells;
+  } hg_lost_charge_t;
 
   typedef struct packed {
     logic [HG_MAC_PORTS-1:0] port_mask;

@@ -429,7 +429,8 @@ module hg_policer
           queue_index: hg_queue_t'(head.tclass),
           handle: head.chain.head,
           length: head.length,
-          is_sync: head.is_sync
+          is_sync: head.is_sync,
+          in_port: head.port
       };
 
   assign free_valid_o = head_valid && !head_waiting && head_free && !free_done_q;

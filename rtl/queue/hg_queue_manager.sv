@@ -32,9 +32,14 @@ module hg_queue_manager
 
     output logic          [HG_PORTS-1:0] ecc_valid_o,
     output hg_ecc_event_t [HG_PORTS-1:0] ecc_event_o,
-    input  logic                         inject_arm_i,
-    input  logic                         inject_double_i,
-    output logic                         inject_done_o
+
+    output logic            lost_valid_o,
+    input  logic            lost_ready_i,
+    output hg_lost_charge_t lost_o,
+
+    input  logic inject_arm_i,
+    input  logic inject_double_i,
+    output logic inject_done_o
 );
 
   `include "hg_assert.svh"
@@ -73,7 +78,20 @@ module hg_queue_manager
 
   assign inject_done_o = inject_done_q;
 
-  // RC and BE queues
+  // RC and BE queues. Only the queue of the lowest-numbered destination owns
+  // a frame, so the charge of a multicast frame is never returned twice.
+  logic            [HG_PORTS-1:0] enq_owned;
+  logic            [HG_PORTS-1:0] port_lost_valid;
+  logic            [HG_PORTS-1:0] port_lost_ready;
+  hg_lost_charge_t [HG_PORTS-1:0] port_lost;
+
+  always_comb begin
+    for (int unsigned port = 0; port < HG_PORTS; port++) begin
+      enq_owned[port] = enq_i.port_mask[port]
+                     && ((enq_i.port_mask & ((HG_PORTS'(1) << port) - 1'b1)) == '0);
+    end
+  end
+
   for (genvar port = 0; port < HG_PORTS; port++) begin : g_port
     hg_queue_port #(
         .CELLS(CELLS),
@@ -86,6 +104,8 @@ module hg_queue_manager
         .enq_handle_i    (enq_i.handle),
         .enq_length_i    (enq_i.length),
         .enq_sync_i      (enq_i.is_sync),
+        .enq_in_port_i   (enq_i.in_port),
+        .enq_owned_i     (enq_owned[port]),
         .qhead_o         (qhead_o[port]),
         .deq_valid_i     (deq_valid_i[port]),
         .deq_queue_i     (deq_queue_i[port]),
@@ -93,11 +113,50 @@ module hg_queue_manager
         .discard_frames_o(discard_frames_o[port]),
         .ecc_valid_o     (ecc_valid_o[port]),
         .ecc_event_o     (ecc_event_o[port]),
+        .lost_valid_o    (port_lost_valid[port]),
+        .lost_ready_i    (port_lost_ready[port]),
+        .lost_o          (port_lost[port]),
         .link_write_o    (link_write[port]),
         .inject_i        (inject_select[port]),
         .inject_double_i (inject_double_q)
     );
   end
+
+  // returns of all ports, taken in turn into one output register
+  logic                           lost_valid_q;
+  hg_lost_charge_t                lost_q;
+  logic                           lost_load;
+  logic            [HG_PORTS-1:0] lost_grant;
+  hg_port_t                       lost_grant_port;
+  logic                           lost_grant_any;
+
+  assign lost_load = !lost_valid_q || lost_ready_i;
+
+  hg_buffer_arbiter #(
+      .REQUESTS(HG_PORTS)
+  ) u_lost_arbiter (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .request_i    (port_lost_valid & {HG_PORTS{lost_load}}),
+      .grant_o      (lost_grant),
+      .grant_index_o(lost_grant_port),
+      .grant_any_o  (lost_grant_any)
+  );
+
+  assign port_lost_ready = lost_grant;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lost_valid_q <= 1'b0;
+      lost_q       <= '0;
+    end else if (lost_load) begin
+      lost_valid_q <= lost_grant_any;
+      lost_q       <= port_lost[lost_grant_port];
+    end
+  end
+
+  assign lost_valid_o = lost_valid_q;
+  assign lost_o       = lost_q;
 
   // every MAC port has its own slot pipeline, and all ports in the mask take
   // an admission enqueue in the same cycle, which lines up their answers
@@ -150,5 +209,8 @@ module hg_queue_manager
              (slot_enq_answered & ~{HG_MAC_PORTS{tt_enq_delay_q[1]}}) == '0)
 
   `HG_ASSERT(inject_single_port, clk_i, rst_ni, $onehot0(inject_select))
+  `HG_ASSERT(lost_held, clk_i, rst_ni, lost_valid_o && !lost_ready_i |=> lost_valid_o && $stable
+                                       (lost_o))
+  `HG_ASSERT(one_owner, clk_i, rst_ni, !enq_valid_i || enq_i.port_mask == '0 || $onehot(enq_owned))
 
 endmodule

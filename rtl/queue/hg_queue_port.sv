@@ -15,6 +15,8 @@ module hg_queue_port
     input hg_cell_t  enq_handle_i,
     input hg_len_t   enq_length_i,
     input logic      enq_sync_i,
+    input hg_port_t  enq_in_port_i,
+    input logic      enq_owned_i,
 
     output hg_qhead_t [HG_QUEUES-1:0] qhead_o,
     input  logic                      deq_valid_i,
@@ -24,6 +26,10 @@ module hg_queue_port
     output hg_len_t       discard_frames_o,
     output logic          ecc_valid_o,
     output hg_ecc_event_t ecc_event_o,
+
+    output logic            lost_valid_o,
+    input  logic            lost_ready_i,
+    output hg_lost_charge_t lost_o,
 
     output logic link_write_o,
     input  logic inject_i,
@@ -36,20 +42,37 @@ module hg_queue_port
     hg_cell_t handle;
     hg_len_t  length;
     logic     is_sync;
+    hg_port_t in_port;
+    logic     owned;
   } link_t;
+
+  typedef logic [HG_CELL_W:0] count_t;
 
   localparam int unsigned LINK_W = $bits(link_t);
   localparam int unsigned CHECK_W = hg_secded_pkg::check_bits(LINK_W);
   localparam int unsigned CODE_W = LINK_W + CHECK_W + 1;
   localparam int unsigned ADDR_W = (CELLS > 1) ? $clog2(CELLS) : 1;
 
+  function automatic count_t cells_of(hg_len_t length);
+    logic [HG_LEN_W:0] rounded;
+    rounded = {1'b0, length} + (HG_LEN_W + 1)'(HG_CELL_BYTES - 1);
+    return count_t'(rounded >> $clog2(HG_CELL_BYTES));
+  endfunction
+
   // queue state
   hg_qhead_t [HG_QUEUES-1:0] head_q;
   hg_qhead_t [HG_QUEUES-1:0] head_d;
+  hg_port_t  [HG_QUEUES-1:0] head_port_q;
+  hg_port_t  [HG_QUEUES-1:0] head_port_d;
+  logic      [HG_QUEUES-1:0] head_owned_q;
+  logic      [HG_QUEUES-1:0] head_owned_d;
+  count_t    [HG_QUEUES-1:0] head_cells_q;
+  count_t    [HG_QUEUES-1:0] head_cells_d;
   hg_cell_t  [HG_QUEUES-1:0] tail_q;
   hg_cell_t  [HG_QUEUES-1:0] tail_d;
   hg_len_t   [HG_QUEUES-1:0] count_q;
   hg_len_t   [HG_QUEUES-1:0] count_d;
+  logic      [HG_QUEUES-1:0] lost;
 
   // link read pipeline, one pop per cycle
   logic                      read_valid;
@@ -78,46 +101,56 @@ module hg_queue_port
   assign decode_link = link_t'(decode_data);
 
   always_comb begin
-    head_d        = head_q;
-    tail_d        = tail_q;
-    count_d       = count_q;
-    write_valid   = 1'b0;
+    head_d = head_q;
+    head_port_d = head_port_q;
+    head_owned_d = head_owned_q;
+    head_cells_d = head_cells_q;
+    tail_d = tail_q;
+    count_d = count_q;
+    lost = '0;
+    write_valid = 1'b0;
     write_address = '0;
-    write_link    = '{handle: enq_handle_i, length: enq_length_i, is_sync: enq_sync_i};
+    write_link = '{
+        handle: enq_handle_i,
+        length: enq_length_i,
+        is_sync: enq_sync_i,
+        in_port: enq_in_port_i,
+        owned: enq_owned_i
+    };
 
     for (int unsigned queue = 0; queue < HG_QUEUES; queue++) begin
       logic pop;
       logic push;
       logic fill;
-      logic lost;
       logic direct;
 
-      pop    = deq_valid_i && (deq_queue_i == hg_queue_t'(queue));
-      push   = enq_valid_i && (enq_queue_i == hg_queue_t'(queue));
-      fill   = decode_valid && (decode_queue_q == hg_queue_t'(queue));
-      lost   = fill && decode_uncorrectable;
+      pop = deq_valid_i && (deq_queue_i == hg_queue_t'(queue));
+      push = enq_valid_i && (enq_queue_i == hg_queue_t'(queue));
+      fill = decode_valid && (decode_queue_q == hg_queue_t'(queue));
+      lost[queue] = fill && decode_uncorrectable;
 
       // a push that becomes the head needs no link word
-      direct = (count_q[queue] == '0)
-            || ((count_q[queue] == hg_len_t'(1)) && pop)
-            || lost;
+      direct = (count_q[queue] == '0) || ((count_q[queue] == hg_len_t'(1)) && pop) || lost[queue];
 
-      if (lost) begin
+      if (lost[queue]) begin
         count_d[queue] = hg_len_t'(push);
       end else begin
         count_d[queue] = count_q[queue] + hg_len_t'(push) - hg_len_t'(pop);
       end
 
-      if (pop || lost) begin
+      if (pop || lost[queue]) begin
         head_d[queue].valid = 1'b0;
       end
-      if (fill && !lost) begin
+      if (fill && !lost[queue]) begin
         head_d[queue] = '{
             valid: 1'b1,
             handle: decode_link.handle,
             length: decode_link.length,
             is_sync: decode_link.is_sync
         };
+        head_port_d[queue] = decode_link.in_port;
+        head_owned_d[queue] = decode_link.owned;
+        head_cells_d[queue] = cells_of(decode_link.length);
       end
 
       if (push) begin
@@ -129,6 +162,9 @@ module hg_queue_port
               length: enq_length_i,
               is_sync: enq_sync_i
           };
+          head_port_d[queue] = enq_in_port_i;
+          head_owned_d[queue] = enq_owned_i;
+          head_cells_d[queue] = cells_of(enq_length_i);
         end else begin
           write_valid   = 1'b1;
           write_address = tail_q[queue];
@@ -139,13 +175,19 @@ module hg_queue_port
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_q  <= '0;
-      tail_q  <= '0;
-      count_q <= '0;
+      head_q       <= '0;
+      head_port_q  <= '0;
+      head_owned_q <= '0;
+      head_cells_q <= '0;
+      tail_q       <= '0;
+      count_q      <= '0;
     end else begin
-      head_q  <= head_d;
-      tail_q  <= tail_d;
-      count_q <= count_d;
+      head_q       <= head_d;
+      head_port_q  <= head_port_d;
+      head_owned_q <= head_owned_d;
+      head_cells_q <= head_cells_d;
+      tail_q       <= tail_d;
+      count_q      <= count_d;
     end
   end
 
@@ -201,6 +243,148 @@ module hg_queue_port
     decode_handle_q <= fetch_handle_q;
   end
 
+  // owned cells per queue and ingress port. Pushes and pops of owned frames
+  // reach the counters a cycle late, and a discard takes the count with the
+  // push still in flight (no pop of the discarded queue can be in flight).
+  count_t    [HG_QUEUES-1:0][HG_PORTS-1:0] owned_q;
+  count_t    [HG_QUEUES-1:0][HG_PORTS-1:0] owned_d;
+  logic                                    give_q;
+  hg_queue_t                               give_queue_q;
+  hg_port_t                                give_port_q;
+  count_t                                  give_cells_q;
+  logic                                    take_q;
+  hg_queue_t                               take_queue_q;
+  hg_port_t                                take_port_q;
+  count_t                                  take_cells_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      give_q       <= 1'b0;
+      give_queue_q <= '0;
+      give_port_q  <= '0;
+      give_cells_q <= '0;
+      take_q       <= 1'b0;
+      take_queue_q <= '0;
+      take_port_q  <= '0;
+      take_cells_q <= '0;
+    end else begin
+      give_q       <= enq_valid_i && enq_owned_i;
+      give_queue_q <= enq_queue_i;
+      give_port_q  <= enq_in_port_i;
+      give_cells_q <= cells_of(enq_length_i);
+      take_q       <= deq_valid_i && head_owned_q[deq_queue_i];
+      take_queue_q <= deq_queue_i;
+      take_port_q  <= head_port_q[deq_queue_i];
+      take_cells_q <= head_cells_q[deq_queue_i];
+    end
+  end
+
+  logic   same_entry;
+  count_t give_sum;
+  count_t take_difference;
+
+  assign same_entry = give_q && take_q && (give_queue_q == take_queue_q)
+                   && (give_port_q == take_port_q);
+  assign give_sum = owned_q[give_queue_q][give_port_q] + give_cells_q
+                  - (same_entry ? take_cells_q : count_t'(0));
+  assign take_difference = owned_q[take_queue_q][take_port_q] - take_cells_q;
+
+  // charge of discarded frames waiting to be returned
+  count_t    [HG_QUEUES-1:0][HG_PORTS-1:0] pending_q;
+  count_t    [HG_QUEUES-1:0][HG_PORTS-1:0] pending_d;
+  logic      [HG_QUEUES-1:0][HG_PORTS-1:0] pending_set_q;
+  logic      [HG_QUEUES-1:0][HG_PORTS-1:0] pending_set_d;
+  logic                                    lost_any;
+  hg_queue_t                               lost_queue;
+  count_t    [ HG_PORTS-1:0]               lost_cells;
+
+  always_comb begin
+    lost_any   = |lost;
+    lost_queue = decode_queue_q;
+    for (int unsigned port = 0; port < HG_PORTS; port++) begin
+      lost_cells[port] = owned_q[lost_queue][port];
+      if (give_q && give_queue_q == lost_queue && give_port_q == hg_port_t'(port)) begin
+        lost_cells[port] += give_cells_q;
+      end
+    end
+  end
+
+  // return, lowest entry first, through an output register
+  logic            out_valid_q;
+  hg_lost_charge_t out_q;
+  logic            out_load;
+  logic            out_found;
+  hg_queue_t       out_queue;
+  hg_port_t        out_port;
+
+  always_comb begin
+    out_found = 1'b0;
+    out_queue = '0;
+    out_port  = '0;
+    for (int queue = HG_QUEUES - 1; queue >= 0; queue--) begin
+      for (int port = HG_PORTS - 1; port >= 0; port--) begin
+        if (pending_set_q[queue][port]) begin
+          out_found = 1'b1;
+          out_queue = hg_queue_t'(queue);
+          out_port  = hg_port_t'(port);
+        end
+      end
+    end
+  end
+
+  assign out_load = out_found && (!out_valid_q || lost_ready_i);
+
+  always_comb begin
+    owned_d       = owned_q;
+    pending_d     = pending_q;
+    pending_set_d = pending_set_q;
+
+    if (give_q) owned_d[give_queue_q][give_port_q] = give_sum;
+    if (take_q && !same_entry) owned_d[take_queue_q][take_port_q] = take_difference;
+
+    if (out_load) begin
+      pending_d[out_queue][out_port] = '0;
+      pending_set_d[out_queue][out_port] = 1'b0;
+    end
+
+    if (lost_any) begin
+      for (int unsigned port = 0; port < HG_PORTS; port++) begin
+        owned_d[lost_queue][port] = '0;
+        if (lost_cells[port] != '0) begin
+          pending_d[lost_queue][port] = pending_d[lost_queue][port] + lost_cells[port];
+          pending_set_d[lost_queue][port] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owned_q       <= '0;
+      pending_q     <= '0;
+      pending_set_q <= '0;
+      out_valid_q   <= 1'b0;
+      out_q         <= '0;
+    end else begin
+      owned_q       <= owned_d;
+      pending_q     <= pending_d;
+      pending_set_q <= pending_set_d;
+      if (out_load) begin
+        out_valid_q <= 1'b1;
+        out_q <= '{
+            in_port: out_port,
+            tclass: hg_class_e'(out_queue),
+            cells: pending_q[out_queue][out_port]
+        };
+      end else if (lost_ready_i) begin
+        out_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign lost_valid_o = out_valid_q;
+  assign lost_o       = out_q;
+
   // discard and ECC reports
   logic          discard_valid_q;
   hg_len_t       discard_frames_q;
@@ -239,11 +423,24 @@ module hg_queue_port
   `HG_ASSERT(fill_without_pop, clk_i, rst_ni,
              decode_valid |-> !(deq_valid_i && (deq_queue_i == decode_queue_q)))
   `HG_ASSERT(inject_on_write, clk_i, rst_ni, inject_i |-> write_valid)
+  `HG_ASSERT(lost_held, clk_i, rst_ni, lost_valid_o && !lost_ready_i |=> lost_valid_o && $stable
+                                       (lost_o))
+
+  // charge invariants
+  `HG_INVARIANT(
+      take_covered, clk_i, rst_ni,
+      !take_q || 32'(owned_q[take_queue_q][take_port_q]) + (same_entry ? 32'(give_cells_q) : 32'd0) >= 32'(take_cells_q))
+  `HG_INVARIANT(no_take_at_discard, clk_i, rst_ni,
+                !(lost_any && take_q && take_queue_q == lost_queue))
+  `HG_INVARIANT(out_not_empty, clk_i, rst_ni, !out_valid_q || out_q.cells != '0)
 
   for (genvar queue = 0; queue < HG_QUEUES; queue++) begin : g_check
     logic pending;
+    logic in_flight;
     assign pending = (fetch_valid_q && (fetch_queue_q == hg_queue_t'(queue)))
                   || (decode_valid && (decode_queue_q == hg_queue_t'(queue)));
+    assign in_flight = (give_q && give_queue_q == hg_queue_t'(queue))
+                    || (take_q && take_queue_q == hg_queue_t'(queue));
 
     `HG_INVARIANT(empty_when_zero, clk_i, rst_ni,
                   (count_q[queue] == '0) == (!head_q[queue].valid && !pending))
@@ -252,6 +449,15 @@ module hg_queue_port
                   !(head_q[queue].valid && (count_q[queue] == hg_len_t'(1)))
                   || (head_q[queue].handle == tail_q[queue]))
     `HG_INVARIANT(count_in_range, clk_i, rst_ni, 32'(count_q[queue]) <= CELLS)
+    `HG_INVARIANT(empty_owns_nothing, clk_i, rst_ni,
+                  count_q[queue] != '0 || in_flight || owned_q[queue] == '0)
+  end
+
+  for (genvar queue = 0; queue < HG_QUEUES; queue++) begin : g_pending_queue
+    for (genvar port = 0; port < HG_PORTS; port++) begin : g_pending_port
+      `HG_INVARIANT(pending_flag, clk_i, rst_ni,
+                    pending_set_q[queue][port] == (pending_q[queue][port] != '0))
+    end
   end
 
 endmodule

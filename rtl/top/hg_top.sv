@@ -444,6 +444,9 @@ module hg_top
   logic                           inject_double;
   logic [HG_CELL_W:0]             free_cells;
   logic [HG_CELL_W:0]             lost_cells;
+  logic                           lost_charge_valid;
+  logic                           lost_charge_ready;
+  hg_lost_charge_t                lost_charge;
 
   hg_buffer_manager #(
     .CELLS (CELLS)
@@ -488,6 +491,9 @@ module hg_top
     .inject_arm_i        (bm_inject_arm),
     .inject_double_i     (inject_double),
     .inject_done_o       (bm_inject_done),
+    .lost_valid_i        (lost_charge_valid),
+    .lost_ready_o        (lost_charge_ready),
+    .lost_i              (lost_charge),
     .free_cells_o        (free_cells),
     .lost_cells_o        (lost_cells)
   );
@@ -531,6 +537,9 @@ module hg_top
     .discard_frames_o   (queue_discard_frames),
     .ecc_valid_o        (qm_ecc_valid),
     .ecc_event_o        (qm_ecc_event),
+    .lost_valid_o       (lost_charge_valid),
+    .lost_ready_i       (lost_charge_ready),
+    .lost_o             (lost_charge),
     .inject_arm_i       (qm_inject_arm),
     .inject_double_i    (inject_double),
     .inject_done_o      (qm_inject_done)
