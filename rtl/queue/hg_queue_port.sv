@@ -72,7 +72,7 @@ module hg_queue_port
   hg_cell_t  [HG_QUEUES-1:0] tail_d;
   hg_len_t   [HG_QUEUES-1:0] count_q;
   hg_len_t   [HG_QUEUES-1:0] count_d;
-  logic      [HG_QUEUES-1:0] lost;
+  logic      [HG_QUEUES-1:0] discarded;
 
   // link read pipeline, one pop per cycle
   logic                      read_valid;
@@ -101,47 +101,44 @@ module hg_queue_port
   assign decode_link = link_t'(decode_data);
 
   always_comb begin
-    head_d = head_q;
-    head_port_d = head_port_q;
-    head_owned_d = head_owned_q;
-    head_cells_d = head_cells_q;
-    tail_d = tail_q;
-    count_d = count_q;
-    lost = '0;
-    write_valid = 1'b0;
+    head_d        = head_q;
+    head_port_d   = head_port_q;
+    head_owned_d  = head_owned_q;
+    head_cells_d  = head_cells_q;
+    tail_d        = tail_q;
+    count_d       = count_q;
+    discarded     = '0;
+    write_valid   = 1'b0;
     write_address = '0;
-    write_link = '{
-        handle: enq_handle_i,
-        length: enq_length_i,
-        is_sync: enq_sync_i,
-        in_port: enq_in_port_i,
-        owned: enq_owned_i
-    };
 
     for (int unsigned queue = 0; queue < HG_QUEUES; queue++) begin
       logic pop;
       logic push;
       logic fill;
+      logic lost;
       logic direct;
 
-      pop = deq_valid_i && (deq_queue_i == hg_queue_t'(queue));
-      push = enq_valid_i && (enq_queue_i == hg_queue_t'(queue));
-      fill = decode_valid && (decode_queue_q == hg_queue_t'(queue));
-      lost[queue] = fill && decode_uncorrectable;
+      pop    = deq_valid_i && (deq_queue_i == hg_queue_t'(queue));
+      push   = enq_valid_i && (enq_queue_i == hg_queue_t'(queue));
+      fill   = decode_valid && (decode_queue_q == hg_queue_t'(queue));
+      lost   = fill && decode_uncorrectable;
 
       // a push that becomes the head needs no link word
-      direct = (count_q[queue] == '0) || ((count_q[queue] == hg_len_t'(1)) && pop) || lost[queue];
+      direct = (count_q[queue] == '0)
+            || ((count_q[queue] == hg_len_t'(1)) && pop)
+            || lost;
 
-      if (lost[queue]) begin
-        count_d[queue] = hg_len_t'(push);
+      if (lost) begin
+        discarded[queue] = 1'b1;
+        count_d[queue]   = hg_len_t'(push);
       end else begin
         count_d[queue] = count_q[queue] + hg_len_t'(push) - hg_len_t'(pop);
       end
 
-      if (pop || lost[queue]) begin
+      if (pop || lost) begin
         head_d[queue].valid = 1'b0;
       end
-      if (fill && !lost[queue]) begin
+      if (fill && !lost) begin
         head_d[queue] = '{
             valid: 1'b1,
             handle: decode_link.handle,
@@ -192,6 +189,14 @@ module hg_queue_port
   end
 
   // link RAM
+  assign write_link = '{
+          handle: enq_handle_i,
+          length: enq_length_i,
+          is_sync: enq_sync_i,
+          in_port: enq_in_port_i,
+          owned: enq_owned_i
+      };
+
   hg_secded_enc #(
       .DATA_W(LINK_W)
   ) u_encoder (
@@ -299,7 +304,7 @@ module hg_queue_port
   count_t    [ HG_PORTS-1:0]               lost_cells;
 
   always_comb begin
-    lost_any   = |lost;
+    lost_any   = |discarded;
     lost_queue = decode_queue_q;
     for (int unsigned port = 0; port < HG_PORTS; port++) begin
       lost_cells[port] = owned_q[lost_queue][port];
