@@ -51,6 +51,9 @@ module hg_buffer_tb;
   logic          [          2:0]                 inject_arm;
   logic                                          inject_double;
   logic          [          2:0]                 inject_done;
+  logic                                          lost_valid;
+  logic                                          lost_ready;
+  hg_lost_charge_t                               lost_charge;
   logic          [  HG_CELL_W:0]                 free_cells;
   logic          [  HG_CELL_W:0]                 lost_cells;
 
@@ -97,6 +100,9 @@ module hg_buffer_tb;
       .inject_arm_i       (inject_arm),
       .inject_double_i    (inject_double),
       .inject_done_o      (inject_done),
+      .lost_valid_i       (lost_valid),
+      .lost_ready_o       (lost_ready),
+      .lost_i             (lost_charge),
       .free_cells_o       (free_cells),
       .lost_cells_o       (lost_cells)
   );

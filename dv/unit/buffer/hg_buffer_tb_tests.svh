@@ -26,6 +26,8 @@ task automatic reset_dut();
   release_request = '0;
   inject_arm      = '0;
   inject_double   = 1'b0;
+  lost_valid      = 1'b0;
+  lost_charge     = '0;
   for (int cell_number = 0; cell_number < CELLS; cell_number++) owner[cell_number] = -1;
   for (int port = 0; port < HG_PORTS; port++) begin
     desc_rsp_queue[port].delete();
@@ -134,6 +136,58 @@ task automatic test_admission();
   wait_quiet("admission repeat");
   check_pool("admission repeat", 0);
   set_shares(14'd0, 14'd1000);
+endtask
+
+// frames of a discarded queue: their charge comes back without their cells
+task automatic return_lost(hg_port_t port, hg_class_e tclass, int unsigned cells);
+  lost_valid  = 1'b1;
+  lost_charge = '{in_port: port, tclass: tclass, cells: (HG_CELL_W + 1)'(cells)};
+  while (!lost_ready) @(negedge clk);
+  @(negedge clk);
+  lost_valid = 1'b0;
+endtask
+
+task automatic test_lost_charge();
+  frame_c frames[$];
+  int unsigned lost_before;
+
+  egress_hold       = 1'b1;
+  multicast_percent = 0;
+  drop_percent      = 0;
+  lost_before       = 32'(lost_cells);
+  set_shares(14'd0, 14'd1000);
+  share[1][HG_TC_BE3].reserved  = 14'd2;
+  share[1][HG_TC_BE3].threshold = 14'd3;
+  idle_cycles(10);
+  for (int index = 0; index < 2; index++) frames.push_back(offer(1, HG_TC_BE3, 4));
+  wait_chains(frames);
+  while (egress_queue[1].size() < 2) @(negedge clk);
+
+  // the two frames are lost from their queue while other ports free frames
+  foreach (frames[index]) begin
+    withdraw_jobs(frames[index]);
+    retire(frames[index]);
+  end
+  egress_hold = 1'b0;
+  max_beats   = 8;
+  random_traffic(60, HG_PORTS);
+  return_lost(1, HG_TC_BE3, 3);
+  return_lost(1, HG_TC_BE3, 1);
+  wait_quiet("lost charge");
+  check_pool("lost charge", lost_before + 4);
+
+  // the whole share is back, and no more than that
+  frames.delete();
+  egress_hold = 1'b1;
+  for (int index = 0; index < 3; index++) frames.push_back(offer(1, HG_TC_BE3, 4));
+  wait_chains(frames);
+  check(frames[1].chain.cells == 2 && !frames[1].chain.denied, "lost charge returned");
+  check(frames[2].chain.cells == 1 && frames[2].chain.denied, "lost charge returned once");
+  egress_hold = 1'b0;
+  wait_quiet("after lost charge");
+  check_pool("after lost charge", lost_before + 4);
+  set_shares(14'd0, 14'd1000);
+  multicast_percent = 10;
 endtask
 
 task automatic test_exhaustion();
@@ -543,6 +597,8 @@ initial begin
   test_random();
   $display("[%0t] both link copies failed", $time);
   test_link_ecc(3'b110, 1'b1);
+  $display("[%0t] charge of a discarded queue", $time);
+  test_lost_charge();
 
   // a core reset brings the lost cells back
   reset_dut();
