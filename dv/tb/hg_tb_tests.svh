@@ -1363,7 +1363,8 @@ class hg_tests;
       if (!value[31] || value[30] != double_bit)
         tb_error($sformatf("queue link ECC_FIRST 0x%08x", value));
       env.bus.read(RegIrqStatus, value);
-      if (!value[12] || value[8] || (double_bit ? !value[3] || !value[9] : !value[7] || value[9]))
+      if (!value[12] || value[8] != (double_bit && discarded_cells != 0)
+          || (double_bit ? !value[3] || !value[9] : !value[7] || value[9]))
         tb_error($sformatf(
                  "IRQ_STATUS 0x%08x after a %s-bit queue link error",
                  value,
@@ -1374,10 +1375,13 @@ class hg_tests;
       env.bus.read(RegFreeCells, free_cells);
       if (double_bit && discarded == 0)
         tb_error("no frame was discarded after a double-bit queue link error");
-      // the discarded frames' cells are lost to the pool, but the buffer
-      // cannot know them, so they stay out of LOST_CELLS
-      if (lost_cells != 0)
-        tb_error($sformatf("LOST_CELLS %0d after a queue link error", lost_cells));
+      // every frame is unicast, so the queue owns all the discarded cells
+      if (lost_cells != discarded_cells)
+        tb_error($sformatf(
+                 "LOST_CELLS %0d after a queue link error, the discarded frames held %0d cells",
+                 lost_cells,
+                 discarded_cells
+                 ));
       if (free_cells + discarded_cells != idle_free)
         tb_error($sformatf(
                  "FREE_CELLS %0d, the %0d discarded frames held %0d cells, %0d free before",
