@@ -541,7 +541,7 @@ When a queue is discarded, its owned cells are handled in one step per
 ingress port that has any. Each step returns the cells' admission charge to
 that ingress port and the queue's class, taken from the shared charge first as
 for a freed frame, and adds the same number of cells to ``LOST_CELLS``. A step
-is made in a core cycle in which no freed frame returns its charge. Steps of
+waits while a freed frame is waiting to return its charge, and steps of
 different egress ports are taken in turn. ``FREE_CELLS`` does not change.
 
 A multicast frame with a discarded copy keeps its cells until the next core
