@@ -161,7 +161,8 @@ task automatic test_lost_charge();
   idle_cycles(10);
   for (int index = 0; index < 2; index++) frames.push_back(offer(1, HG_TC_BE3, 4));
   wait_chains(frames);
-  while (egress_queue[1].size() < 2) @(negedge clk);
+  while (frames[0].copies_left == 0 || frames[1].copies_left == 0) @(negedge clk);
+  idle_cycles(2);
 
   // the two frames are lost from their queue while other ports free frames
   foreach (frames[index]) begin
