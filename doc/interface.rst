@@ -556,9 +556,9 @@ includes them.
 
 At every point in time, ``FREE_CELLS`` plus ``LOST_CELLS`` plus the cells in
 use equals ``CELLS`` (8,192). The cells in use are those of frames being
-received, of stored frames that still have a copy to send, of discarded frames
-whose steps are pending, and of multicast frames whose only discarded copies
-belong to ports other than the owner. The effects of one discarded queue are:
+received or freed, of stored frames that still have a copy to send, of
+discarded frames whose steps are pending, and of multicast frames whose only
+discarded copies belong to ports other than the owner. The effects of one discarded queue are:
 
 .. list-table:: Effects of a queue discard
    :header-rows: 1
@@ -587,8 +587,8 @@ belong to ports other than the owner. The effects of one discarded queue are:
 Lost cells come back only with a core reset. They are taken from the shared
 pool, while every reserved share stays usable. To restore the full buffer,
 software stops every source of frames to the switch, waits for one cluster
-cycle length plus 1 ms so that every stored frame has been sent, asserts the
-core reset, waits for ``STATUS.READY`` and writes the configuration again.
+cycle length plus 1 ms so that every stored frame has been sent, has the core
+reset asserted, waits for ``STATUS.READY`` and writes the configuration again.
 ``LOST_CELLS`` then reads zero and ``FREE_CELLS`` reads 8,192.
 
 Time
