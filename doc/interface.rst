@@ -436,8 +436,9 @@ less lost cells. When a cell is refused, the frame stores nothing further and
 is dropped as ``BUFFER`` at admission. Its cells return to the pool.
 
 A frame's cells return to the pool when the last of its copies has been sent
-or discarded, except after a queue link error (see Queue link errors). After any period of exhaustion, when the congestion ends, every
-cell that is not lost returns, and forwarding continues at full rate.
+or discarded, except after a queue link error (see Queue link errors). After
+any period of exhaustion, when the congestion ends, every cell that is not
+lost returns, and forwarding continues at full rate.
 
 The buffer data and the cell links are protected by SECDED. A single-bit error
 is corrected and logged. A corrected cell link is written back to both copies
@@ -558,7 +559,8 @@ At every point in time, ``FREE_CELLS`` plus ``LOST_CELLS`` plus the cells in
 use equals ``CELLS`` (8,192). The cells in use are those of frames being
 received or freed, of stored frames that still have a copy to send, of
 discarded frames whose steps are pending, and of multicast frames whose only
-discarded copies belong to ports other than the owner. The effects of one discarded queue are:
+discarded copies belong to ports other than the owner. The effects of one
+discarded queue are:
 
 .. list-table:: Effects of a queue discard
    :header-rows: 1
