@@ -7,6 +7,8 @@ R2. Cases marked R3 were found while the time-triggered, reconfiguration and
 synchronization units were built and proved, and cases marked R4 in a code
 review of the release. Every finding that held is listed
 review of the finished RTL. Every finding that held is listed
+synchronization units were built and proved, and case R4-1 in a code review
+of the released RTL. Every finding that held is listed
 below with the fix taken and the test or run that covers it.
 
 Severity is high for a lost, duplicated, late or corrupted frame or a hang,
@@ -281,3 +283,16 @@ and medium for a budget or a target that could not be met as planned.
        ``STEP``.
      - Top-level test ``sync_settings`` (a host sync frame paused across a
        time set, counted in ``SYNC_DROP_STEP``).
+     - A double-bit error in a queue link discarded the rest of the queue but
+       kept the discarded frames' admission charge and left their cells out
+       of ``LOST_CELLS``. Repeated errors used up the share of the frames'
+       ingress port and class until every frame of it was refused, with
+       nothing visible to software.
+     - high
+     - Each queue counts the cells of the frames it owns per ingress port. A
+       discard returns their charge and adds them to ``LOST_CELLS``, with the
+       ``CELLS_LOST`` interrupt. A multicast frame is owned by the queue of
+       its lowest-numbered destination, so it is counted once. The recovery
+       is a core reset after the traffic has stopped.
+     - Top-level test ``queue_ecc`` (the error repeated until the port's
+       share would have been used up, forwarding and counters checked).
