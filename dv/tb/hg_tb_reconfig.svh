@@ -7,6 +7,7 @@ localparam int SchedResultArmed = 2;
 localparam int SchedResultPending = 3;
 localparam int SchedResultActivated = 4;
 localparam int SchedResultAborted = 5;
+localparam int RefuseWritePending = 6;
 localparam int RefuseNotStarted = 8;
 localparam int RefuseBusy = 9;
 localparam int RefuseNotValidated = 10;

@@ -269,6 +269,10 @@ class hg_reconfig_tests;
     int sent;
     int lost;
     int scrubbed = 0;
+    int be_offered;
+    int be_forwarded;
+    int be_refused;
+    int be_copies;
     bit long_frames[int];
     longint first_cycle;
     longint stop_cycle;
@@ -301,7 +305,8 @@ class hg_reconfig_tests;
       dispatch.feeds[port].be_mac = stream_mac(100 + (port + 1) % MacPorts);
       dispatch.feeds[port].be_on  = 1'b1;
     end
-    sched.start(0, cycle_start(first_cycle) + 23500.0);
+    // every entry of the first cycle lies inside the start's margin
+    sched.start(0, cycle_start(first_cycle) + 10000.0);
     traffic_until = 64'h7fff_ffff;
     fork
       traffic(first_cycle + 1, long_frames);
@@ -345,23 +350,29 @@ class hg_reconfig_tests;
     tests.check_link_errors();
     count_common(common, sent, lost);
     foreach (tt.scrubbed[port]) scrubbed += int'(tt.scrubbed[port].frames);
+    tests.stream_figures('{100, 101, 102, 103, 104, 105, 106, 107, 108}, be_offered, be_forwarded,
+                         be_refused, be_copies);
+    tests.check_captured(be_copies + int'(tt.launched.sum()), "BE copies and TT frames");
     tests.results = $sformatf(
         {
-          "%0d commits among 3 schedules, TT frames of streams in every schedule sent %0d, lost %0d, ",
-          "unexpected (duplicates included) %0d, outside their entry time %0d; all TT frames %0d, ",
-          "scrubbed %0d, worst start error per port (frames early/late ns) %s, BE frames %0d, ",
-          "retired bank writable %.0f to %.0f ns after the activation (polled), ",
+          "%0d commits among 3 schedules; BE frames offered %0d, forwarded %0d, refused by buffer ",
+          "admission %0d; TT frames sent %0d, of streams in every schedule sent %0d and lost %0d; ",
+          "unexpected frames (duplicates included) %0d; TT frames away from their entry time %0d; ",
+          "TT frames scrubbed %0d; worst start error per port (frames early/late ns) %s; ",
+          "retired bank writable %.0f to %.0f ns after the activation (polled); ",
           "longest validation %.1f us"
         },
         boundaries.size(),
+        be_offered,
+        be_forwarded,
+        be_refused,
+        tt.launched.sum(),
         sent,
         lost,
         env.model.unexpected,
         tt.off_time,
-        tt.launched.sum(),
         scrubbed,
         tt.accuracy_text(),
-        env.model.expects.size() - tt.admitted,
         retire_min,
         retire_max,
         validate_max / 1000.0
@@ -521,7 +532,7 @@ class hg_reconfig_tests;
                env.model.ns_origin
                ));
     api.wait_cycle_valid();
-    tt.start(real'(set_ns) + 200.0);
+    tt.seek(real'(set_ns) + 200.0);
     check_activation(boundary, 0, "activation with a held time set");
 
     // loss of sync 500 ns before the commit point refuses the commit

@@ -258,6 +258,46 @@ class hg_tests;
     finish_and_check('{33, 4095});
   endtask
 
+  // frames in the egress captures of every port
+  function int captured_frames();
+    int count = env.host_monitor.pcap.count;
+    foreach (env.monitors[port]) count += env.monitors[port].pcap.count;
+    return count;
+  endfunction
+
+  // frames of the given streams offered at ingress, forwarded to every port of their mask and
+  // refused by buffer admission, and their copies sent
+  function void stream_figures(int streams[$], output int offered, output int forwarded,
+                               output int buffer_drops, output int copies);
+    offered = 0;
+    forwarded = 0;
+    buffer_drops = 0;
+    copies = 0;
+    foreach (env.model.expects[i]) begin
+      hg_expect outcome = env.model.expects[i];
+      bit listed = 1'b0;
+      foreach (streams[j]) if (streams[j] == outcome.stream) listed = 1'b1;
+      if (!listed) continue;
+      offered++;
+      if (outcome.final_reason == ReasonForwarded) forwarded++;
+      if (outcome.final_reason == ReasonBuffer) buffer_drops++;
+      copies += $countones(outcome.delivered | outcome.aborted);
+    end
+  endfunction
+
+  // every captured frame is either a copy counted in the figures or an unexpected one
+  task check_captured(int copies, string what);
+    int captured = captured_frames();
+    if (captured != copies + int'(env.model.unexpected))
+      tb_error($sformatf(
+               "%0d frames captured, the results count %0d %s and %0d unexpected",
+               captured,
+               copies,
+               what,
+               env.model.unexpected
+               ));
+  endtask
+
   // one stream per destination, stream 100 + port
   task add_port_streams(int class_code = 0);
     for (int port = 0; port < AllPorts; port++)
@@ -334,6 +374,9 @@ class hg_tests;
     finish_and_check('{100, 101, 102, 103, 104, 105, 106, 107});
     lost = 0;
     foreach (env.model.expects[i]) if (env.model.expects[i].delivered == 0) lost++;
+    if (frames != env.model.expects.size())
+      tb_error($sformatf("%0d frames queued, the model saw %0d", frames, env.model.expects.size()));
+    check_captured(frames - lost, "frames delivered");
     results = $sformatf(
         {
           "permutations %0d, frames %0d, lost %0d, %0d bytes per port and permutation, ",

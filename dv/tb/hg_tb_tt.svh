@@ -6,6 +6,7 @@ localparam int unsigned TtAdmissionNs = 512;
 localparam int unsigned TtGapNs = 12;
 localparam int unsigned TtLaunchErrorNs = 8;
 localparam real TtAccuracyNs = 6.4;
+localparam int unsigned TtStartMarginNs = 12288;
 localparam bit [29:0] TtNoGapLimit = 30'h3fff_ffff;
 
 localparam bit [15:0] RegSchedCommand = 16'h0a00;
@@ -166,9 +167,9 @@ class hg_tt_model;
     end
   endfunction
 
-  // the seek after a start passes every entry whose handling time has been reached when it
-  // is read, one entry per core cycle from entry 0 of the current cycle
-  function void start(real at_ns, real margin_ns = 100.0);
+  // the seek after a step or a time set passes every entry whose handling time has been
+  // reached when it is read, one entry per core cycle from entry 0 of the current cycle
+  function void seek(real at_ns, real margin_ns = 100.0);
     running = 1'b1;
     stop_ns = 1.0e30;
     for (int port = 0; port < MacPorts; port++) begin
@@ -182,7 +183,7 @@ class hg_tt_model;
         real read_ns = at_ns + real'(index) * model.ns_per_cycle;
         if (handle_ns > read_ns - margin_ns && handle_ns < read_ns + margin_ns)
           tb_error($sformatf(
-                   "tt model: start at %.0f ns too close to port %0d entry %0d", at_ns, port, index
+                   "tt model: seek at %.0f ns too close to port %0d entry %0d", at_ns, port, index
                    ));
         if (handle_ns > read_ns) break;
         cursor_index[port] = index + 1;
@@ -191,6 +192,44 @@ class hg_tt_model;
         cursor_index[port] = 0;
         cursor_cycle[port] = cycle + 1;
       end
+    end
+  endfunction
+
+  // the seek after a start passes every entry due less than the activation margin after it,
+  // across cycle ends
+  function void start(real at_ns, real margin_ns = 100.0);
+    real limit_ns = at_ns + real'(TtStartMarginNs);
+    running = 1'b1;
+    stop_ns = 1.0e30;
+    for (int port = 0; port < MacPorts; port++) begin
+      longint cycle = cycle_of(at_ns);
+      int index = 0;
+      cursor_valid[port] = 1'b1;
+      forever begin
+        int count = tables[bank_of(cycle)][port].size();
+        real entry_ns;
+        if (count == 0) begin
+          if (real'(cycle + 1) * real'(cycle_len) > limit_ns) break;
+          cycle++;
+          continue;
+        end
+        entry_ns = entry_time(port, cycle, index);
+        if (entry_ns > limit_ns - margin_ns && entry_ns < limit_ns + margin_ns)
+          tb_error($sformatf(
+                   "tt model: start at %.0f ns puts port %0d entry %0d at the margin's end",
+                   at_ns,
+                   port,
+                   index
+                   ));
+        if (entry_ns >= limit_ns) break;
+        index++;
+        if (index == count) begin
+          index = 0;
+          cycle++;
+        end
+      end
+      cursor_cycle[port] = cycle;
+      cursor_index[port] = index;
     end
   endfunction
 

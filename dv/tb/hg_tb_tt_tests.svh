@@ -185,6 +185,10 @@ class hg_tt_tests;
     longint first_cycle;
     int unsigned offsets[4] = '{1500, 6500, 11500, 16500};
     int streams[$];
+    int be_offered;
+    int be_forwarded;
+    int be_refused;
+    int be_copies;
     if (!$value$plusargs("CYCLES=%d", cycles)) cycles = 75;
     setup(20000);
 
@@ -246,11 +250,15 @@ class hg_tt_tests;
     stop_feeds();
     finish(streams);
     tests.check_link_errors();
+    tests.stream_figures('{100, 101, 102, 103, 104, 105, 106, 107}, be_offered, be_forwarded,
+                         be_refused, be_copies);
+    tests.check_captured(be_copies + int'(tt.launched.sum()), "BE copies and TT frames");
     tests.results = $sformatf(
         {
-          "%0d TT frames in %0d cycles of 20 us, core clock %.0f ppm, worst start error per port ",
-          "(frames early/late ns) %s, guard checked at %0d entries (closest lower-class end %.1f ns ",
-          "before an entry), BE frames %0d of which %0d refused by buffer admission"
+          "%0d TT frames sent in %0d cycles of 20 us, core clock %.0f ppm, worst start error per ",
+          "port (frames early/late ns) %s, guard checked at %0d entries (closest lower-class end ",
+          "%.1f ns before an entry), BE frames offered %0d, forwarded %0d, refused by buffer ",
+          "admission %0d"
         },
         tt.launched.sum(),
         cycles,
@@ -258,10 +266,9 @@ class hg_tt_tests;
         tt.accuracy_text(),
         tt.guard_checked,
         tt.closest_end,
-        env.model.expects.size() - tt.admitted,
-        env.model.count_final(
-            ReasonBuffer
-        )
+        be_offered,
+        be_forwarded,
+        be_refused
     );
     if (tt.launched.sum() < 2000) tb_error($sformatf("only %0d TT frames", tt.launched.sum()));
   endtask
@@ -404,8 +411,8 @@ class hg_tt_tests;
     sched.load_tables(0);
     sched.validate_and_compare(0);
 
-    // start and stop halfway between two handling times; the seek after the start reads one
-    // entry per core cycle from entry 0, so the start moves earlier by that much per entry
+    // start so that the start margin ends halfway between two entries, and stop halfway
+    // between two handling times
     begin
       real base = cycle_start(tt.cycle_of(sched.now_ns()));
       int  entry = int'($floor((sched.now_ns() - base) / 1000.0)) + 3;
@@ -413,7 +420,7 @@ class hg_tt_tests;
         base += 1000000.0;
         entry = 1;
       end
-      start_ns = base + 1000.0 * entry + 744.0 - env.model.ns_per_cycle * entry;
+      start_ns = base + 1000.0 * entry + 712.0;
       stop_ns  = base + 1000.0 * (entry + 400) + 744.0;
     end
     sched.start(0, start_ns);
