@@ -36,7 +36,8 @@ the run.
    * - ``throughput_random``, ``throughput_mix``
      - Full load on all eight ports in port permutations, random 64 to
        1,518-byte frames and a 64 and 9,216-byte mix, receive clocks up to
-       100 ppm slower than transmit. No frame may be lost.
+       100 ppm slower than transmit. No frame may be lost, and the frames
+       offered less those lost must equal the frames in the captures.
    * - ``line_rate_64``, ``line_rate_69``
      - Line rate on all eight ports with 64-byte frames (119 Mframes/s) and
        with 69-byte frames, the worst beat and cell overhead.
@@ -84,7 +85,9 @@ the run.
        6.4 ns, with BE at line rate into all eight ports, the core clock
        100 ppm slow, five entries per port in a 20 us cycle (one before its
        window, one multicast stream on four ports), 3,000 TT frames. Worst
-       early and late error per port, guard of every entry.
+       early and late error per port, guard of every entry, BE frames
+       offered, forwarded and refused by buffer admission, with the BE
+       copies and TT frames adding up to the captures.
    * - ``tt_guard``
      - RC0, RC1, BE5 and BE0 frames of 64, 1,518 and 9,216 bytes offered at
        sweeping times ahead of entries behind a jumbo backlog, two TT entries
@@ -122,7 +125,10 @@ the run.
        bank of its cycle, every frame of a stream in all schedules must leave
        exactly once, and every counter, ``ACTIVATED_CYCLE`` and
        ``COMMIT_ACTIVATED`` are checked against the model. Reports commits,
-       frames sent, lost, unexpected and outside their entry time.
+       BE frames offered, forwarded and refused by buffer admission, TT
+       frames sent, lost, unexpected and away from their entry time. The
+       BE copies and TT frames counted must add up to the frames in the
+       captures.
    * - ``reconfig_corners``
      - A 1,500-byte TT frame on the wire across the activation boundary,
        followed by the new bank's first entry at the spacing limit, with the
@@ -149,6 +155,36 @@ the run.
        cycle length change and a start, the write locks while running,
        armed and retiring, a start on a bank never validated, and the
        ``SCHED_STATUS`` fields throughout.
+   * - ``reconfig_races``
+     - Requests that meet, in a 12,400 ns cycle with a table of 100 entries
+       90 ns apart. ``VALIDATE`` while an entry read is held by the seek
+       after a start (SLVERR, ``VALIDATE_RESULT`` unchanged), and ``COMMIT``
+       while an entry write waits for a validation (``WRITE_PENDING``, the
+       validation ``INTERRUPTED``). Under 64-byte frames at line rate on all
+       eight ports and one-beat host frames, each a lookup, a ``STREAM_WRITE``
+       to the shadow bank followed at once by ``COMMIT``, or by ``VALIDATE``
+       and ``COMMIT``: a write still in progress gives ``WRITE_PENDING`` and
+       SLVERR, and no commit arms. ``ABORT`` aimed from three core cycles
+       before to three after the commit point, each commit either aborted
+       (OKAY, ``ABORTED``, no interrupt) or activated (SLVERR), changing
+       once across the sweep. Frames of a stream routed differently in the
+       two banks, arriving up to 2 us before each boundary (also from the
+       host) and after it, must leave by the record of their arrival cycle.
+   * - ``reconfig_jumbo_commit``
+     - Eight activations in a 25 us cycle, each bringing on port 2 or 3 a
+       first entry at offset 0 where the old bank's entry was at 12,000 ns.
+       Before each commit point a 9,216-byte BE5 frame is put on that port's
+       wire from 300 ns to 7,300 ns ahead of it (in steps of 1,000 ns over
+       the commits) with two more queued behind it, over BE0 at line rate.
+       Every TT start within 6.4 ns of its entry time, the guard of every
+       entry, every frame and counter against the model.
+   * - ``schedule_start``
+     - Five starts of the schedule while two ports send 9,216-byte frames
+       into port 2. An entry 12,330 ns after each start (just past the
+       start margin) must send its frame within 6.4 ns and without
+       ``LATE_LAUNCH``. An entry 4,000 ns after the start is passed over,
+       neither sent nor counted, and its frame is discarded as ``TT_LATE``
+       by the stream's entry in the next cycle.
    * - ``host_tkeep``
      - Host input frames with a hole in ``tkeep``, an empty last beat, a
        partial beat before the last or a last beat not starting at byte 0,

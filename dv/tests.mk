@@ -13,7 +13,7 @@ TESTS := forwarding registers buffer_exhaustion throughput_random throughput_mix
 	line_rate_64 line_rate_69 multicast_all class_order stream_rewrite queue_ecc mac_errors tx_underrun \
 	host_tkeep reset_tx_last_beat sync_target sync_faulty sync_coldstart sync_checks sync_residence \
 	tt_accuracy tt_guard tt_gap_drop tt_late_full_empty tt_window_wrap \
-	reconfig_target reconfig_corners reconfig_refusals
+	reconfig_target reconfig_corners reconfig_refusals reconfig_races reconfig_jumbo_commit schedule_start
 
 # protocols that tshark must find in a test's egress captures
 forwarding_PROTOCOLS := eth vlan ieee8021ad ip ipv6 arp udp tcp icmp

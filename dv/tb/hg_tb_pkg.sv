@@ -13,6 +13,7 @@ package hg_tb_pkg;
   typedef class hg_sync_tests;
   typedef class hg_tt_tests;
   typedef class hg_reconfig_tests;
+  typedef class hg_sched_tests;
   typedef class hg_underrun_tests;
   `include "hg_tb_tests.svh"
   `include "hg_tb_underrun.svh"
@@ -21,4 +22,5 @@ package hg_tb_pkg;
   `include "hg_tb_tt_tests.svh"
   `include "hg_tb_reconfig.svh"
   `include "hg_tb_reconfig_tests.svh"
+  `include "hg_tb_sched_tests.svh"
 endpackage

@@ -1616,6 +1616,10 @@ class hg_test_runner;
         hg_reconfig_tests reconfig = new(tests);
         reconfig.run(name);
       end
+      "reconfig_races", "reconfig_jumbo_commit", "schedule_start": begin
+        hg_sched_tests sched_tests = new(tests);
+        sched_tests.run(name);
+      end
       default: tb_error($sformatf("unknown test %s", name));
     endcase
     report(name, tests);

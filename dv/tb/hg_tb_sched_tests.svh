@@ -1,0 +1,732 @@
+localparam int unsigned RaceCycleNs = 12400;
+localparam int RaceEntries = 100;
+localparam int RaceFirstStream = 1000;
+localparam int RaceTrials = 16;
+localparam int AbortAims = 7;
+localparam int AbortLatencyCycles = 4;
+localparam int WriteStream = 950;
+localparam int EpochStream = 960;
+localparam int HostMissStream = 4000;
+
+class hg_sched_tests;
+  hg_tests          tests;
+  hg_env            env;
+  hg_reconfig_tests reconfig;
+  hg_tt_tests       dispatch;
+  hg_tt_model       tt;
+  hg_tt_api         sched;
+  hg_reconfig_api   api;
+  hg_axil_bfm       bus;
+  bit               host_load;
+
+  function new(hg_tests base);
+    tests    = base;
+    env      = base.env;
+    reconfig = new(base);
+    dispatch = reconfig.dispatch;
+    tt       = reconfig.tt;
+    sched    = reconfig.sched;
+    api      = reconfig.api;
+    bus      = env.bus;
+  endfunction
+
+  task run(string name);
+    case (name)
+      "reconfig_races": run_races();
+      "reconfig_jumbo_commit": run_jumbo_commit();
+      "schedule_start": run_schedule_start();
+      default: tb_error($sformatf("unknown test %s", name));
+    endcase
+  endtask
+
+  function real cycle_start(longint cycle);
+    return real'(cycle) * real'(tt.cycle_len);
+  endfunction
+
+  function real period_ns();
+    return env.model.ns_per_cycle;
+  endfunction
+
+  // the port streams 100 to 108 with the same record in both banks
+  task port_streams(ref int streams[$]);
+    int code;
+    tests.add_port_streams();
+    for (int port = 0; port < AllPorts; port++) begin
+      env.api.write_stream(1, 100 + port, env.model.streams[0][100+port], code);
+      if (code != TblOk)
+        tb_error($sformatf("STREAM_WRITE %0d bank 1: status %0d", 100 + port, code));
+      streams.push_back(100 + port);
+    end
+  endtask
+
+  // a best-effort stream with its own record in each bank
+  task banked_stream(int stream, int class_code, bit [8:0] mask_0, bit [8:0] mask_1);
+    hg_stream_rec_t record = '{default: 0};
+    int code;
+    record.valid = 1'b1;
+    record.class_code = class_code;
+    record.max_len = 9216;
+    for (int bank = 0; bank < 2; bank++) begin
+      record.port_mask = bank == 0 ? mask_0 : mask_1;
+      env.api.write_stream(bank, stream, record, code);
+      if (code != TblOk) tb_error($sformatf("STREAM_WRITE %0d bank %0d: status %0d", stream, bank, code));
+    end
+    env.api.insert_key(stream_mac(stream), 12'd1, stream, code);
+    if (code != TblOk) tb_error($sformatf("INSERT stream %0d: status %0d", stream, code));
+  endtask
+
+  task insert_keys(int streams[$]);
+    int code;
+    foreach (streams[i]) begin
+      env.api.insert_key(dispatch.tt_mac(streams[i]), 12'd1, streams[i], code);
+      if (code != TblOk) tb_error($sformatf("INSERT stream %0d: status %0d", streams[i], code));
+    end
+  endtask
+
+  // a start aimed at at_ns, with the model's margin around the end of the start's seek
+  task start_at(int bank, real at_ns, real margin_ns);
+    sched.wait_until(at_ns);
+    sched.write_control(1'b0, bank, 1'b1);
+    env.model.active_bank = bank;
+    tt.active_bank = bank;
+    tt.start(at_ns, margin_ns);
+  endtask
+
+  task expect_resp(bit [1:0] resp, bit [1:0] expected, string what);
+    if (resp != expected)
+      tb_error($sformatf("%s: response %0d, expected %0d", what, resp, expected));
+  endtask
+
+  task wait_validation(output bit [31:0] result);
+    bit [31:0] status;
+    int unsigned polls = 0;
+    do begin
+      api.read_status(status);
+      polls++;
+    end while (status[0] && polls < 20000);
+    if (status[0]) tb_error("validation still running");
+    bus.read(RegValidateResult, result);
+  endtask
+
+  task wait_table_idle(output int code);
+    bit [31:0] status;
+    int unsigned polls = 0;
+    do begin
+      bus.read(RegTblStatus, status);
+      polls++;
+    end while (status[0] && polls < 100000);
+    if (status[0]) tb_error("table command still busy");
+    code = int'(status[6:4]);
+  endtask
+
+  // one-beat host frames to a key that is not in the table, each a lookup
+  task feed_host();
+    while (host_load) begin
+      if (env.host_driver.pending.size() < 4) begin
+        hg_frame frame = env.make_frame(stream_mac(HostMissStream), HostPort, 18);
+        frame.data = frame.data[0:7];
+        env.host_driver.send(frame);
+      end
+      @(negedge ctrl_vif.clk_core);
+    end
+  endtask
+
+  // reconfiguration races: entry and stream writes against VALIDATE and COMMIT, ABORT at the
+  // commit point, and the epoch of frames that reach the ingress port after a boundary
+
+  function hg_schedule race_schedule();
+    hg_schedule plan = new("races");
+    for (int i = 0; i < RaceEntries; i++) begin
+      plan.add_stream(RaceFirstStream + i, 9'h001, 10100, 10200, 64);
+      plan.add_entry(0, 1000 + 90 * i, RaceFirstStream + i);
+    end
+    return plan;
+  endfunction
+
+  task run_races();
+    hg_schedule plan;
+    int streams[$];
+    int plan_streams[$];
+    int code;
+    bit [1:0] resp;
+    bit [31:0] value;
+    bit [31:0] status_first;
+    bit [31:0] status_then;
+    bit [31:0] result;
+    longint cycle;
+    real start_ns;
+    bit seek_held;
+    int held_commit = 0;
+    int held_validate = 0;
+    int validate_trials = 0;
+    real longest_write = 0.0;
+    int aims_won = 0;
+    int aims_lost = 0;
+    int aim_first_lost = AbortAims;
+    bit aim_order_ok = 1'b1;
+    int epoch_before = 0;
+    int epoch_after = 0;
+    longint epoch_boundaries[$];
+    hg_frame epoch_frames[$];
+    int epoch_old = 0;
+    int epoch_new = 0;
+
+    dispatch.setup(RaceCycleNs);
+    port_streams(streams);
+    banked_stream(EpochStream, 0, 9'h010, 9'h020);
+    streams.push_back(EpochStream);
+    env.model.buffer_may_drop = 1'b1;
+
+    // the same table of 100 entries 90 ns apart on port 0 in both banks
+    plan = race_schedule();
+    foreach (plan.records[stream]) plan_streams.push_back(stream);
+    api.load(0, plan, plan_streams);
+    api.load(1, plan, plan_streams);
+    api.validate_expect(0, 1'b0, 0, "race schedule in bank 0");
+
+    // the seek after the start reads 200 entries, one per core cycle, and holds an entry read
+    // for that long, while VALIDATE is refused
+    bus.write(RegEntrySelect, {7'h0, 1'b0, 5'h0, 3'd0, 6'h0, 10'd7});
+    bus.read(RegValidateResult, result);
+    cycle = api.cycle_now() + 2;
+    start_ns = cycle_start(cycle) + 10450.0;
+    start_at(0, start_ns, 100.0);
+    bus.write_order(RegEntryCommand, 32'd1, AddressWithData, resp);
+    expect_resp(resp, 2'b00, "entry read after the start");
+    api.read_status(status_first);
+    api.command(SchedValidate, 1, resp);
+    api.read_status(status_then);
+    seek_held = status_first[10] && status_then[10];
+    if (!seek_held)
+      tb_error($sformatf(
+               "entry read not busy around the VALIDATE (SCHED_STATUS 0x%03x, then 0x%03x)",
+               status_first[10:0],
+               status_then[10:0]
+               ));
+    expect_resp(resp, 2'b10, "VALIDATE while an entry read is busy");
+    if (status_then[0]) tb_error("VALIDATING set by a VALIDATE refused during an entry read");
+    bus.read(RegValidateResult, value);
+    if (value != result)
+      tb_error($sformatf("VALIDATE_RESULT 0x%08x after a refused VALIDATE, 0x%08x before", value,
+                         result));
+    sched.wait_entry_idle();
+    api.expect_result(SchedResultStarted, "start with an entry read");
+    api.expect_status("started", 1, 0, 0, 0, 1, 2, 0);
+
+    // an entry write waits for the running validation, and a COMMIT meanwhile is refused
+    api.command(SchedValidate, 1, resp);
+    expect_resp(resp, 2'b00, "VALIDATE of the shadow bank");
+    bus.write(RegEntrySelect, {7'h0, 1'b1, 5'h0, 3'd0, 6'h0, 10'd3});
+    bus.write(RegEntryOffset, {2'b00, 30'(plan.tables[0][3].offset)});
+    bus.write(RegEntryStream, {20'h0, 12'(plan.tables[0][3].stream)});
+    bus.write_order(RegEntryCommand, 32'd2, AddressWithData, resp);
+    expect_resp(resp, 2'b00, "entry write during a validation");
+    api.read_status(status_first);
+    reconfig.clear_irq();
+    api.expect_commit(api.cycle_now() + 2, RefuseWritePending, "COMMIT during an entry write");
+    api.read_status(status_then);
+    if (!status_first[10] || !status_then[10] || !status_then[0])
+      tb_error($sformatf(
+               "entry write not held by the validation around the COMMIT (SCHED_STATUS 0x%03x, then 0x%03x)",
+               status_first[10:0],
+               status_then[10:0]
+               ));
+    api.expect_irq(IrqCommitRefused, 1'b1, "COMMIT during an entry write");
+    wait_validation(result);
+    if (result != 32'h8000_010f)
+      tb_error($sformatf("validation with an entry write: VALIDATE_RESULT 0x%08x, expected 0x8000010f",
+                         result));
+    sched.wait_entry_idle();
+    api.expect_status("after the entry write", 1, 0, 0, 0, 1, 2, 0);
+
+    // 64-byte frames at line rate on every port and one-beat host frames, every frame a lookup;
+    // port 7 sends to the host, because the table leaves port 0 little room
+    for (int port = 0; port < MacPorts; port++) begin
+      dispatch.feeds[port].be_mac = stream_mac(port == 7 ? 108 : 100 + port + 1);
+      dispatch.feeds[port].be_min = 60;
+      dispatch.feeds[port].be_max = 60;
+      dispatch.feeds[port].be_on  = 1'b1;
+    end
+    host_load = 1'b1;
+    fork
+      feed_host();
+    join_none
+    dispatch.wait_ns(api.now_ns() + 3000.0);
+
+    // a STREAM_WRITE to the shadow bank, then at once a COMMIT, or a VALIDATE and a COMMIT
+    begin
+      hg_stream_rec_t record = '{default: 0};
+      record.valid = 1'b1;
+      record.max_len = 1522;
+      record.port_mask = 9'h002;
+      env.api.write_stream(1, WriteStream, record, code);
+      if (code != TblOk) tb_error($sformatf("STREAM_WRITE %0d: status %0d", WriteStream, code));
+      for (int trial = 0; trial < RaceTrials; trial++) begin
+        bit with_validate = trial % 2 == 1;
+        bit busy_validate = 1'b0;
+        bit busy_commit;
+        bit [1:0] validate_resp = 2'b00;
+        real write_ns;
+        int commit_code;
+        record.port_mask = 9'(1 << (trial % MacPorts));
+        bus.write(RegCommitCycle, 32'(api.cycle_now() + 3));
+        bus.write(RegTblStream, 32'(WriteStream));
+        bus.write(RegTblRecCtrl, {7'h0, record.port_mask, 16'h0, record.valid});
+        write_ns = api.now_ns();
+        bus.write_order(RegTblCommand, 32'(TblStreamWrite) | 32'(1 << 8), AddressWithData, resp);
+        expect_resp(resp, 2'b00, "STREAM_WRITE under load");
+        if (with_validate) begin
+          api.command(SchedValidate, 1, validate_resp);
+          bus.read(RegTblStatus, value);
+          busy_validate = value[0];
+          validate_trials++;
+        end
+        bus.write(RegSchedCommand, 32'(SchedCommit));
+        bus.read(RegTblStatus, value);
+        busy_commit = value[0];
+        api.read_result(commit_code);
+        wait_table_idle(code);
+        write_ns = api.now_ns() - write_ns;
+        if (write_ns > longest_write) longest_write = write_ns;
+        if (code != TblOk)
+          tb_error($sformatf("trial %0d: STREAM_WRITE completes with status %0d", trial, code));
+        else env.model.streams[1][WriteStream] = record;
+        if (busy_validate) held_validate++;
+        if (busy_commit) held_commit++;
+
+        // a VALIDATE taken while the write was in progress would have to be caught here
+        if (busy_validate && validate_resp != 2'b10)
+          tb_error($sformatf("trial %0d: VALIDATE during a STREAM_WRITE completes with %0d",
+                             trial, validate_resp));
+        if (with_validate && validate_resp == 2'b00) begin
+          wait_validation(result);
+          if (result[3:0] != 4'(CheckOk))
+            tb_error($sformatf(
+                     "trial %0d: VALIDATE taken after the STREAM_WRITE reports 0x%08x", trial, result
+                     ));
+        end
+        if (busy_commit && commit_code != RefuseWritePending)
+          tb_error($sformatf(
+                   "trial %0d: COMMIT during a STREAM_WRITE gives SCHED_RESULT %0d, expected %0d",
+                   trial,
+                   commit_code,
+                   RefuseWritePending
+                   ));
+        if (!busy_commit && commit_code != RefuseWritePending && commit_code != RefuseNotValidated)
+          tb_error($sformatf(
+                   "trial %0d: COMMIT just after a STREAM_WRITE gives SCHED_RESULT %0d", trial,
+                   commit_code));
+        if (commit_code == SchedResultArmed) begin
+          tb_error($sformatf("trial %0d: COMMIT armed with a shadow bank just written", trial));
+          api.command(SchedAbort, 0, resp);
+        end
+      end
+    end
+    if (held_commit == 0) tb_error("no STREAM_WRITE was still in progress after its COMMIT");
+    if (held_validate == 0) tb_error("no STREAM_WRITE was still in progress after its VALIDATE");
+    host_load = 1'b0;
+    foreach (dispatch.feeds[port]) dispatch.feeds[port].be_on = 1'b0;
+    dispatch.wait_ns(api.now_ns() + 4000.0);
+
+    // ABORT aimed from three cycles before to three cycles after the commit point; the commits
+    // that go on activate, with frames of the epoch stream around their boundaries
+    for (int aim = 0; aim < AbortAims; aim++) begin
+      int shadow = 1 - tt.bank_of(api.cycle_now());
+      int offset_cycles = aim - AbortAims / 2;
+      longint boundary;
+      real commit_point;
+      realtime issue;
+      real seen_ns;
+      reconfig.wait_writable(shadow, seen_ns);
+      api.validate_expect(shadow, 1'b1, 1 - shadow, $sformatf("shadow bank %0d for aim %0d",
+                                                               shadow, aim));
+      cycle = api.cycle_now();
+      boundary = cycle + (api.now_ns() - cycle_start(cycle) > real'(RaceCycleNs) - 300.0 ? 3 : 2);
+      reconfig.clear_irq();
+      api.expect_commit(boundary, SchedResultArmed, $sformatf("commit for aim %0d", aim));
+      commit_point = cycle_start(boundary) - real'(RcMarginNs);
+      issue = dispatch.sim_at(commit_point) + real'(offset_cycles - AbortLatencyCycles)
+          * env.model.core_period;
+      if (issue > $realtime) #(issue - $realtime);
+      else tb_error($sformatf("aim %0d: the commit point passed before the ABORT", aim));
+      api.command(SchedAbort, 0, resp);
+      if (resp == 2'b00) begin
+        aims_won++;
+        if (aim > aim_first_lost) aim_order_ok = 1'b0;
+        api.expect_result(SchedResultAborted, $sformatf("ABORT of aim %0d", aim));
+        api.read_status(value);
+        if (value[1] || value[2] || value[5] != 1'(1 - shadow))
+          tb_error($sformatf("aim %0d: SCHED_STATUS 0x%03x after a winning ABORT", aim,
+                             value[10:0]));
+        api.take_irq(value);
+        if (value[IrqCommitRefused] || value[IrqCommitActivated])
+          tb_error($sformatf("aim %0d: IRQ_STATUS 0x%08x after a winning ABORT", aim, value));
+        dispatch.wait_ns(cycle_start(boundary) + 600.0);
+        api.expect_status($sformatf("aim %0d past its boundary", aim), 1, 1 - shadow, 0, 0, -1, -1,
+                          0);
+      end else if (resp == 2'b10) begin
+        aims_lost++;
+        if (aim < aim_first_lost) aim_first_lost = aim;
+        api.expect_result(SchedResultPending, $sformatf("ABORT of aim %0d", aim));
+        tt.activations.push_back(boundary);
+        reconfig.boundaries.push_back(boundary);
+        epoch_boundaries.push_back(boundary);
+        send_epoch_frames(boundary, epoch_frames);
+        dispatch.wait_ns(cycle_start(boundary) + 600.0);
+        reconfig.check_activation(boundary, shadow, $sformatf("activation of aim %0d", aim));
+      end else tb_error($sformatf("aim %0d: ABORT response %0d", aim, resp));
+    end
+    if (!aim_order_ok || aims_won == 0 || aims_lost == 0)
+      tb_error($sformatf(
+               "ABORT outcomes do not change once across the commit point: %0d won, %0d lost, first lost at aim %0d",
+               aims_won,
+               aims_lost,
+               aim_first_lost
+               ));
+
+    // stop well clear of the entries' handling times
+    cycle = api.cycle_now() + 2;
+    sched.stop(cycle_start(cycle) + 11500.0);
+    dispatch.stop_feeds();
+    dispatch.finish(streams);
+    tests.check_link_errors();
+
+    // the bank of each epoch frame is told by the port it left on
+    foreach (epoch_frames[i]) begin
+      real arrival = env.model.ns_at(epoch_frames[i].start_time);
+      foreach (env.model.expects[j]) begin
+        hg_expect outcome = env.model.expects[j];
+        if (outcome.frame != epoch_frames[i]) continue;
+        foreach (epoch_boundaries[k]) begin
+          real boundary_ns = cycle_start(epoch_boundaries[k]);
+          if (arrival > boundary_ns - 2000.0 && arrival < boundary_ns - 10.0) begin
+            epoch_before++;
+            if (outcome.delivered == (tt.bank_of(epoch_boundaries[k] - 1) == 0 ? 9'h010 : 9'h020))
+              epoch_old++;
+          end else if (arrival >= boundary_ns + 10.0 && arrival < boundary_ns + 2000.0) begin
+            epoch_after++;
+            if (outcome.delivered == (tt.bank_of(epoch_boundaries[k]) == 0 ? 9'h010 : 9'h020))
+              epoch_new++;
+          end else if (arrival > boundary_ns - 10.0 && arrival < boundary_ns + 10.0)
+            tb_error($sformatf("epoch frame arrives %.1f ns from a boundary", arrival - boundary_ns));
+        end
+      end
+    end
+    if (epoch_old != epoch_before || epoch_new != epoch_after)
+      tb_error($sformatf(
+               "epoch frames: %0d of %0d before a boundary left by the old bank, %0d of %0d after by the new",
+               epoch_old,
+               epoch_before,
+               epoch_new,
+               epoch_after
+               ));
+    tests.results = $sformatf(
+        {
+          "VALIDATE refused while the start seek held an entry read %0d, COMMIT refused as ",
+          "WRITE_PENDING during an entry write 1; STREAM_WRITE under a lookup load of 64-byte ",
+          "frames and one-beat host frames: %0d trials, %0d still in progress after COMMIT ",
+          "(all WRITE_PENDING), %0d of %0d after VALIDATE (all SLVERR), longest write %.0f ns; ",
+          "ABORT aimed %0d to +%0d cycles around the commit point: won %0d, lost %0d (activated); ",
+          "epoch frames arriving up to 2 us before a boundary %0d (old bank %0d), after %0d (new bank %0d)"
+        },
+        seek_held,
+        RaceTrials,
+        held_commit,
+        held_validate,
+        validate_trials,
+        longest_write,
+        -(AbortAims / 2),
+        AbortAims / 2,
+        aims_won,
+        aims_lost,
+        epoch_before,
+        epoch_old,
+        epoch_after,
+        epoch_new
+    );
+  endtask
+
+  // a host frame handed to the driver, which polls every few cycles, at at_ns
+  function void host_at(hg_frame frame, real at_ns);
+    fork
+      begin
+        dispatch.wait_ns(at_ns);
+        env.host_driver.send(frame);
+      end
+    join_none
+  endfunction
+
+  // frames of the epoch stream around a boundary: arriving before it and reaching the ingress
+  // port after it, and arriving after it
+  task send_epoch_frames(longint boundary, ref hg_frame frames[$]);
+    real boundary_ns = cycle_start(boundary);
+    int sources[6] = '{1, 1, 2, 3, 3, 2};
+    real offsets[6] = '{-1800.0, -60.0, -320.0, -140.0, 200.0, 1500.0};
+    int lengths[6] = '{600, 1500, 1500, 60, 60, 200};
+    for (int i = 0; i < 6; i++) begin
+      hg_frame frame = env.make_frame(stream_mac(EpochStream), sources[i], lengths[i]);
+      dispatch.send_tt_at(sources[i], frame, boundary_ns + offsets[i]);
+      frames.push_back(frame);
+    end
+    frames.push_back(env.make_frame(stream_mac(EpochStream), HostPort, 1000));
+    frames.push_back(env.make_frame(stream_mac(EpochStream), HostPort, 60));
+    host_at(frames[$-1], boundary_ns - 90.0 - 4.0 * period_ns());
+    host_at(frames[$], boundary_ns + 400.0);
+  endtask
+
+  // a 9,216-byte frame committed under the old bank's guard just before the commit point, and
+  // the new bank's first entry at offset 0
+
+  task run_jumbo_commit();
+    int streams[$];
+    int tt_streams[$] = '{970, 972};
+    int commits;
+    int code;
+    hg_schedule port2_late = new("late entry on port 2");
+    hg_schedule port3_late = new("late entry on port 3");
+    longint first_cycle;
+    longint boundary;
+    hg_frame probe;
+    real latency_ns;
+    real sigma_min = 1.0e9;
+    real sigma_max = -1.0e9;
+    real closest = 1.0e9;
+    int hazard_frames = 0;
+    int be_offered;
+    int be_forwarded;
+    int be_refused;
+    int be_copies;
+    int be_streams[$];
+    longint hazard_boundary[$];
+    int hazard_port[$];
+    if (!$value$plusargs("COMMITS=%d", commits)) commits = 8;
+    dispatch.setup(25000);
+    port_streams(streams);
+    for (int port = 0; port < AllPorts; port++) be_streams.push_back(100 + port);
+
+    // 975 and 976 carry BE5 jumbo frames to ports 2 and 3, above the BE0 load
+    banked_stream(975, 5, 9'h004, 9'h004);
+    banked_stream(976, 5, 9'h008, 9'h008);
+    streams.push_back(975);
+    streams.push_back(976);
+    be_streams.push_back(975);
+    be_streams.push_back(976);
+
+    // each plan has one entry at offset 0 and one at 12,000 ns, swapped between ports 2 and 3,
+    // so every activation brings a first entry at the boundary on one of them
+    port2_late.add_stream(970, 9'h004, 14000, 16000);
+    port2_late.add_stream(972, 9'h008, 14000, 16000);
+    port3_late.add_stream(970, 9'h004, 14000, 16000);
+    port3_late.add_stream(972, 9'h008, 14000, 16000);
+    port2_late.add_entry(2, 12000, 970);
+    port2_late.add_entry(3, 0, 972);
+    port3_late.add_entry(2, 0, 970);
+    port3_late.add_entry(3, 12000, 972);
+    reconfig.schedules = '{port2_late, port3_late};
+    reconfig.union_streams = tt_streams;
+    insert_keys(tt_streams);
+    foreach (tt_streams[i]) streams.push_back(tt_streams[i]);
+    env.model.buffer_may_drop = 1'b1;
+
+    // the delay from the end of a jumbo frame at ingress to its start on an idle port
+    probe = env.make_frame(stream_mac(975), 0, 9212);
+    dispatch.send_tt_at(0, probe, api.now_ns() + 500.0);
+    dispatch.wait_ns(api.now_ns() + 20000.0);
+    if (tt.lower_start[2].size() != 1) tb_error("the probe frame did not leave port 2");
+    latency_ns = tt.lower_start[2][0] - env.model.ns_at(probe.start_time) - 0.8 * real'(9212 + 12);
+
+    api.load(0, port2_late, tt_streams);
+    api.validate_expect(0, 1'b0, 0, "first plan in bank 0");
+    reconfig.first_schedule = 0;
+    first_cycle = api.cycle_now() + 2;
+
+    // BE0 at line rate into ports 2 and 3, 64-byte frames on the jumbo sources
+    dispatch.feeds[1].be_mac = stream_mac(102);
+    dispatch.feeds[2].be_mac = stream_mac(103);
+    dispatch.feeds[1].be_on = 1'b1;
+    dispatch.feeds[2].be_on = 1'b1;
+    sched.start(0, cycle_start(first_cycle) + 1000.0);
+    reconfig.traffic_until = 64'h7fff_ffff;
+    fork
+      tt_traffic(first_cycle);
+    join_none
+
+    // the k-th commit puts a jumbo frame on the hazard port's wire from 300 + 1,000 k ns before
+    // the commit point, with a second one queued behind it and a third on the same link
+    boundary = first_cycle + 2;
+    for (int k = 0; k < commits; k++) begin
+      int plan = (k + 1) % 2;
+      int port = plan == 1 ? 2 : 3;
+      int sources[2];
+      int stream = plan == 1 ? 975 : 976;
+      real commit_point = cycle_start(boundary) - real'(RcMarginNs);
+      real sigma = 300.0 + 1000.0 * real'(k % 8);
+      real ingress = commit_point - sigma - latency_ns - 0.8 * real'(9212 + 12);
+      sources[0] = plan == 1 ? 0 : 4;
+      sources[1] = sources[0] + 1;
+      if (ingress < api.now_ns() + 200.0) tb_error($sformatf("commit %0d planned too late", k));
+      dispatch.send_tt_at(sources[0], env.make_frame(stream_mac(stream), sources[0], 9212), ingress);
+      dispatch.send_tt_at(sources[1], env.make_frame(stream_mac(stream), sources[1], 9212), ingress);
+      dispatch.send_tt_at(sources[0], env.make_frame(stream_mac(stream), sources[0], 9212),
+                          ingress + 100.0);
+      hazard_boundary.push_back(boundary);
+      hazard_port.push_back(port);
+      reconfig.prepare(plan, $sformatf("%s for commit %0d", reconfig.schedules[plan].name, k + 1));
+      reconfig.commit_plan(plan, boundary, $sformatf("commit %0d", k + 1));
+      dispatch.wait_ns(cycle_start(boundary) + 600.0);
+      reconfig.check_activation(boundary, tt.bank_of(boundary), $sformatf("commit %0d", k + 1));
+      boundary += 2;
+    end
+
+    reconfig.traffic_until = api.cycle_now() + 1;
+    sched.stop(cycle_start(reconfig.traffic_until + 2) + 6000.0);
+    dispatch.stop_feeds();
+    dispatch.finish(streams);
+    tests.check_link_errors();
+
+    // the lower-class frames around each first entry at a boundary
+    foreach (hazard_boundary[k]) begin
+      int port = hazard_port[k];
+      real boundary_ns = cycle_start(hazard_boundary[k]);
+      real commit_point = boundary_ns - real'(RcMarginNs);
+      for (int i = 0; i < tt.lower_start[port].size(); i++) begin
+        real length = tt.lower_end[port][i] - tt.lower_start[port][i];
+        if (tt.lower_start[port][i] >= boundary_ns || tt.lower_end[port][i] < commit_point) continue;
+        if (boundary_ns - tt.lower_end[port][i] < closest) closest = boundary_ns - tt.lower_end[port][i];
+        if (length < 7000.0) continue;
+        hazard_frames++;
+        if (tt.lower_start[port][i] - commit_point < sigma_min)
+          sigma_min = tt.lower_start[port][i] - commit_point;
+        if (tt.lower_start[port][i] - commit_point > sigma_max)
+          sigma_max = tt.lower_start[port][i] - commit_point;
+      end
+    end
+    tests.stream_figures(be_streams, be_offered, be_forwarded, be_refused, be_copies);
+    tests.check_captured(be_copies + int'(tt.launched.sum()), "BE copies and TT frames");
+    tests.results = $sformatf(
+        {
+          "%0d activations, each with a first entry at offset 0 on port 2 or 3; jumbo frames on ",
+          "that port's wire across its commit point %0d, starting %.0f to %+.0f ns from it; ",
+          "closest lower-class end before a first entry at a boundary %.1f ns; TT frames sent %0d, ",
+          "away from their entry %0d, worst start error per port (frames early/late ns) %s; ",
+          "BE frames offered %0d, forwarded %0d"
+        },
+        reconfig.boundaries.size(),
+        hazard_frames,
+        sigma_min,
+        sigma_max,
+        closest,
+        tt.launched.sum(),
+        tt.off_time,
+        tt.accuracy_text(),
+        be_offered,
+        be_forwarded
+    );
+    if (reconfig.boundaries.size() != commits) tb_error("not every commit was activated");
+  endtask
+
+  // one frame of 970 from port 6 and of 972 from port 7 in their window of every cycle
+  task tt_traffic(longint first_cycle);
+    for (longint cycle = first_cycle; cycle <= reconfig.traffic_until; cycle++) begin
+      real base = cycle_start(cycle);
+      dispatch.wait_ns(base - 3000.0);
+      if (cycle > reconfig.traffic_until) break;
+      dispatch.send_tt_at(6, env.make_frame(dispatch.tt_mac(970), 6, $urandom_range(1500, 60)),
+                          base + 14300.0 + real'($urandom_range(500)));
+      dispatch.send_tt_at(7, env.make_frame(dispatch.tt_mac(972), 7, $urandom_range(1500, 60)),
+                          base + 14300.0 + real'($urandom_range(500)));
+    end
+  endtask
+
+  // starts under a backlog of jumbo frames: an entry inside the start's margin is passed
+  // over, and one just past it is sent on time
+
+  task run_schedule_start();
+    int streams[$];
+    int tt_streams[$] = '{980, 981};
+    int rounds;
+    int be_offered;
+    int be_forwarded;
+    int be_refused;
+    int be_copies;
+    int be_streams[$] = '{100, 101, 102, 103, 104, 105, 106, 107, 108};
+    real busy_min = 1.0e9;
+    real busy_max = -1.0e9;
+    real starts[$];
+    longint cycle;
+    if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 5;
+    dispatch.setup(25000);
+    port_streams(streams);
+
+    // 980 is due 4,000 ns after each start, inside the margin, and 981 12,330 ns after it
+    sched.add_tt_stream(0, 980, 9'h004, 1522, 1000, 3000, dispatch.tt_mac(980));
+    sched.add_tt_stream(0, 981, 9'h004, 1522, 1000, 3000, dispatch.tt_mac(981));
+    tt.tables[0][2].push_back('{offset: 9000, stream: 980, next_cycle: 1'b0});
+    tt.tables[0][2].push_back('{offset: 5000 + 12330, stream: 981, next_cycle: 1'b0});
+    sched.load_tables(0);
+    sched.validate_and_compare(0);
+    foreach (tt_streams[i]) streams.push_back(tt_streams[i]);
+    env.model.buffer_may_drop = 1'b1;
+
+    // jumbo frames from ports 0 and 1 keep port 2 busy and its queue full
+    for (int port = 0; port < 2; port++) begin
+      dispatch.feeds[port].be_mac = stream_mac(102);
+      dispatch.feeds[port].be_min = 9212;
+      dispatch.feeds[port].be_max = 9212;
+      dispatch.feeds[port].be_on  = 1'b1;
+    end
+
+    // each round: frames of both streams while stopped, a start 5,000 ns into the cycle, one
+    // more cycle of frames, then a stop
+    cycle = api.cycle_now() + 2;
+    for (int round = 0; round < rounds; round++) begin
+      real base = cycle_start(cycle);
+      for (int k = 0; k < 2; k++) begin
+        dispatch.send_tt_at(6, env.make_frame(dispatch.tt_mac(980), 6, $urandom_range(1500, 60)),
+                            base + 25000.0 * k + 1300.0);
+        dispatch.send_tt_at(7, env.make_frame(dispatch.tt_mac(981), 7, $urandom_range(1500, 60)),
+                            base + 25000.0 * k + 1500.0);
+      end
+      start_at(0, base + 5000.0, 30.0);
+      api.expect_result(SchedResultStarted, $sformatf("start %0d", round + 1));
+      starts.push_back(base + 5000.0);
+      sched.stop(base + 25000.0 + 20000.0);
+      cycle += 2;
+    end
+    dispatch.wait_ns(cycle_start(cycle) + 2000.0);
+    dispatch.stop_feeds();
+    dispatch.finish(streams);
+    tests.check_link_errors();
+
+    // the jumbo frame on the wire at each start, by how long it still ran
+    foreach (starts[k]) begin
+      for (int i = 0; i < tt.lower_start[2].size(); i++) begin
+        if (tt.lower_start[2][i] > starts[k] || tt.lower_end[2][i] <= starts[k]) continue;
+        if (tt.lower_end[2][i] - starts[k] < busy_min) busy_min = tt.lower_end[2][i] - starts[k];
+        if (tt.lower_end[2][i] - starts[k] > busy_max) busy_max = tt.lower_end[2][i] - starts[k];
+      end
+    end
+    tests.stream_figures(be_streams, be_offered, be_forwarded, be_refused, be_copies);
+    tests.check_captured(be_copies + int'(tt.launched.sum()), "BE copies and TT frames");
+    tests.results = $sformatf(
+        {
+          "%0d starts with port 2 busy with 9,216-byte frames, the frame on the wire ending %.0f ",
+          "to %.0f ns after the start; entry 12,330 ns after each start: TT frames sent %0d, away ",
+          "from their entry %0d, worst start error (frames early/late ns) %s; entry 4,000 ns after ",
+          "each start passed over, its frames discarded as late %0d, empty entries on port 2 %0d; ",
+          "BE frames offered %0d, forwarded %0d"
+        },
+        rounds,
+        busy_min,
+        busy_max,
+        tt.launched.sum(),
+        tt.off_time,
+        tt.accuracy_text(),
+        tt.late[2].frames,
+        tt.empty[2].frames,
+        be_offered,
+        be_forwarded
+    );
+    if (busy_min > busy_max) tb_error("port 2 was idle at every start");
+  endtask
+endclass
