@@ -2,7 +2,8 @@ localparam int unsigned RaceCycleNs = 12400;
 localparam int RaceEntries = 100;
 localparam int RaceFirstStream = 1000;
 localparam int RaceTrials = 16;
-localparam int AbortAims = 7;
+localparam int AbortSearch = 8;
+localparam int NoAim = 1000;
 localparam int AbortLatencyCycles = 4;
 localparam int WriteStream = 950;
 localparam int EpochStream = 960;
@@ -18,6 +19,11 @@ class hg_sched_tests;
   hg_reconfig_api   api;
   hg_axil_bfm       bus;
   bit               host_load;
+
+  // activations of the race test and the frames sent around them
+  longint           epoch_boundaries[$];
+  int               epoch_new_bank  [$];
+  hg_frame          epoch_frames    [$];
 
   function new(hg_tests base);
     tests    = base;
@@ -92,6 +98,21 @@ class hg_sched_tests;
     tt.start(at_ns, margin_ns);
   endtask
 
+  // the queues of a port can hold several jumbo frames, which take longer than the drain's
+  // quiet time to leave, so wait for the buffer to empty first
+  task wait_buffer_idle(real timeout_ns);
+    bit [31:0] value;
+    real deadline = api.now_ns() + timeout_ns;
+    while (!env.drivers_idle() && api.now_ns() < deadline) dispatch.wait_ns(api.now_ns() + 2000.0);
+    do begin
+      dispatch.wait_ns(api.now_ns() + 2000.0);
+      dispatch.read_free(value);
+    end while (value != dispatch.idle_free && api.now_ns() < deadline);
+    if (value != dispatch.idle_free)
+      tb_error($sformatf("FREE_CELLS still %0d after %.0f us, %0d idle", value, timeout_ns / 1000.0,
+                         dispatch.idle_free));
+  endtask
+
   task expect_resp(bit [1:0] resp, bit [1:0] expected, string what);
     if (resp != expected)
       tb_error($sformatf("%s: response %0d, expected %0d", what, resp, expected));
@@ -160,14 +181,15 @@ class hg_sched_tests;
     int held_validate = 0;
     int validate_trials = 0;
     real longest_write = 0.0;
+    int load_frames;
+    real load_ns;
     int aims_won = 0;
     int aims_lost = 0;
-    int aim_first_lost = AbortAims;
+    int aim_last_won = -NoAim;
+    int aim_first_lost = NoAim;
     bit aim_order_ok = 1'b1;
     int epoch_before = 0;
     int epoch_after = 0;
-    longint epoch_boundaries[$];
-    hg_frame epoch_frames[$];
     int epoch_old = 0;
     int epoch_new = 0;
 
@@ -252,6 +274,8 @@ class hg_sched_tests;
       feed_host();
     join_none
     dispatch.wait_ns(api.now_ns() + 3000.0);
+    load_frames = env.model.expects.size();
+    load_ns = api.now_ns();
 
     // a STREAM_WRITE to the shadow bank, then at once a COMMIT, or a VALIDATE and a COMMIT
     begin
@@ -271,7 +295,7 @@ class hg_sched_tests;
         record.port_mask = 9'(1 << (trial % MacPorts));
         bus.write(RegCommitCycle, 32'(api.cycle_now() + 3));
         bus.write(RegTblStream, 32'(WriteStream));
-        bus.write(RegTblRecCtrl, {7'h0, record.port_mask, 16'h0, record.valid});
+        bus.write(RegTblRecCtrl, {7'h0, record.port_mask, 15'h0, record.valid});
         write_ns = api.now_ns();
         bus.write_order(RegTblCommand, 32'(TblStreamWrite) | 32'(1 << 8), AddressWithData, resp);
         expect_resp(resp, 2'b00, "STREAM_WRITE under load");
@@ -324,63 +348,48 @@ class hg_sched_tests;
     end
     if (held_commit == 0) tb_error("no STREAM_WRITE was still in progress after its COMMIT");
     if (held_validate == 0) tb_error("no STREAM_WRITE was still in progress after its VALIDATE");
+    load_frames = env.model.expects.size() - load_frames;
+    load_ns = api.now_ns() - load_ns;
     host_load = 1'b0;
     foreach (dispatch.feeds[port]) dispatch.feeds[port].be_on = 1'b0;
     dispatch.wait_ns(api.now_ns() + 4000.0);
 
-    // ABORT aimed from three cycles before to three cycles after the commit point; the commits
-    // that go on activate, with frames of the epoch stream around their boundaries
-    for (int aim = 0; aim < AbortAims; aim++) begin
-      int shadow = 1 - tt.bank_of(api.cycle_now());
-      int offset_cycles = aim - AbortAims / 2;
-      longint boundary;
-      real commit_point;
-      realtime issue;
-      real seen_ns;
-      reconfig.wait_writable(shadow, seen_ns);
-      api.validate_expect(shadow, 1'b1, 1 - shadow, $sformatf("shadow bank %0d for aim %0d",
-                                                               shadow, aim));
-      cycle = api.cycle_now();
-      boundary = cycle + (api.now_ns() - cycle_start(cycle) > real'(RaceCycleNs) - 300.0 ? 3 : 2);
-      reconfig.clear_irq();
-      api.expect_commit(boundary, SchedResultArmed, $sformatf("commit for aim %0d", aim));
-      commit_point = cycle_start(boundary) - real'(RcMarginNs);
-      issue = dispatch.sim_at(commit_point) + real'(offset_cycles - AbortLatencyCycles)
-          * env.model.core_period;
-      if (issue > $realtime) #(issue - $realtime);
-      else tb_error($sformatf("aim %0d: the commit point passed before the ABORT", aim));
-      api.command(SchedAbort, 0, resp);
-      if (resp == 2'b00) begin
-        aims_won++;
-        if (aim > aim_first_lost) aim_order_ok = 1'b0;
-        api.expect_result(SchedResultAborted, $sformatf("ABORT of aim %0d", aim));
-        api.read_status(value);
-        if (value[1] || value[2] || value[5] != 1'(1 - shadow))
-          tb_error($sformatf("aim %0d: SCHED_STATUS 0x%03x after a winning ABORT", aim,
-                             value[10:0]));
-        api.take_irq(value);
-        if (value[IrqCommitRefused] || value[IrqCommitActivated])
-          tb_error($sformatf("aim %0d: IRQ_STATUS 0x%08x after a winning ABORT", aim, value));
-        dispatch.wait_ns(cycle_start(boundary) + 600.0);
-        api.expect_status($sformatf("aim %0d past its boundary", aim), 1, 1 - shadow, 0, 0, -1, -1,
-                          0);
-      end else if (resp == 2'b10) begin
-        aims_lost++;
-        if (aim < aim_first_lost) aim_first_lost = aim;
-        api.expect_result(SchedResultPending, $sformatf("ABORT of aim %0d", aim));
-        tt.activations.push_back(boundary);
-        reconfig.boundaries.push_back(boundary);
-        epoch_boundaries.push_back(boundary);
-        send_epoch_frames(boundary, epoch_frames);
-        dispatch.wait_ns(cycle_start(boundary) + 600.0);
-        reconfig.check_activation(boundary, shadow, $sformatf("activation of aim %0d", aim));
-      end else tb_error($sformatf("aim %0d: ABORT response %0d", aim, resp));
+    // ABORT aimed at a core cycle relative to the commit point, the aim moved until the outcome
+    // changes between two adjacent cycles, then one cycle further each way; the commits that go
+    // on activate, with frames of the epoch stream around their boundaries
+    begin
+      int aim = 0;
+      bit won;
+      while (aims_won + aims_lost < AbortSearch) begin
+        abort_trial(aim, won);
+        if (won) begin
+          aims_won++;
+          if (aim > aim_last_won) aim_last_won = aim;
+        end else begin
+          aims_lost++;
+          if (aim < aim_first_lost) aim_first_lost = aim;
+        end
+        if (aim_last_won >= aim_first_lost) break;
+        if (aim_first_lost == NoAim) aim = aim_last_won + 8;
+        else if (aim_last_won == -NoAim) aim = aim_first_lost - 8;
+        else if (aim_first_lost - aim_last_won > 1) aim = (aim_last_won + aim_first_lost) / 2;
+        else break;
+      end
+      if (aim_first_lost - aim_last_won == 1) begin
+        abort_trial(aim_last_won - 1, won);
+        if (won) aims_won++;
+        else aims_lost++;
+        if (!won) aim_order_ok = 1'b0;
+        abort_trial(aim_first_lost + 1, won);
+        if (won) aims_won++;
+        else aims_lost++;
+        if (won) aim_order_ok = 1'b0;
+      end else aim_order_ok = 1'b0;
     end
-    if (!aim_order_ok || aims_won == 0 || aims_lost == 0)
+    if (!aim_order_ok)
       tb_error($sformatf(
-               "ABORT outcomes do not change once across the commit point: %0d won, %0d lost, first lost at aim %0d",
-               aims_won,
-               aims_lost,
+               "ABORT outcomes do not change once between adjacent cycles: won up to aim %0d, lost from aim %0d",
+               aim_last_won,
                aim_first_lost
                ));
 
@@ -401,11 +410,11 @@ class hg_sched_tests;
           real boundary_ns = cycle_start(epoch_boundaries[k]);
           if (arrival > boundary_ns - 2000.0 && arrival < boundary_ns - 10.0) begin
             epoch_before++;
-            if (outcome.delivered == (tt.bank_of(epoch_boundaries[k] - 1) == 0 ? 9'h010 : 9'h020))
+            if (outcome.delivered == (epoch_new_bank[k] == 1 ? 9'h010 : 9'h020))
               epoch_old++;
           end else if (arrival >= boundary_ns + 10.0 && arrival < boundary_ns + 2000.0) begin
             epoch_after++;
-            if (outcome.delivered == (tt.bank_of(epoch_boundaries[k]) == 0 ? 9'h010 : 9'h020))
+            if (outcome.delivered == (epoch_new_bank[k] == 0 ? 9'h010 : 9'h020))
               epoch_new++;
           end else if (arrival > boundary_ns - 10.0 && arrival < boundary_ns + 10.0)
             tb_error($sformatf("epoch frame arrives %.1f ns from a boundary", arrival - boundary_ns));
@@ -423,27 +432,80 @@ class hg_sched_tests;
     tests.results = $sformatf(
         {
           "VALIDATE refused while the start seek held an entry read %0d, COMMIT refused as ",
-          "WRITE_PENDING during an entry write 1; STREAM_WRITE under a lookup load of 64-byte ",
-          "frames and one-beat host frames: %0d trials, %0d still in progress after COMMIT ",
+          "WRITE_PENDING during an entry write 1; STREAM_WRITE under 64-byte frames on every port ",
+          "and one-beat host frames (%.2f lookups per core cycle): %0d trials, %0d still in progress after COMMIT ",
           "(all WRITE_PENDING), %0d of %0d after VALIDATE (all SLVERR), longest write %.0f ns; ",
-          "ABORT aimed %0d to +%0d cycles around the commit point: won %0d, lost %0d (activated); ",
+          "ABORT aims won %0d, lost %0d (activated), won up to %0d and lost from %+0d cycles after ",
+          "the commit point (write issued %0d cycles ahead of its aim); ",
           "epoch frames arriving up to 2 us before a boundary %0d (old bank %0d), after %0d (new bank %0d)"
         },
         seek_held,
+        real'(load_frames) / (load_ns / period_ns()),
         RaceTrials,
         held_commit,
         held_validate,
         validate_trials,
         longest_write,
-        -(AbortAims / 2),
-        AbortAims / 2,
         aims_won,
         aims_lost,
+        aim_last_won,
+        aim_first_lost,
+        AbortLatencyCycles,
         epoch_before,
         epoch_old,
         epoch_after,
         epoch_new
     );
+  endtask
+
+  // one COMMIT and an ABORT whose write starts offset cycles, less its nominal latency, after
+  // the commit point
+  task abort_trial(int offset_cycles, output bit won);
+    int shadow = 1 - tt.bank_of(api.cycle_now());
+    longint cycle;
+    longint boundary;
+    real commit_point;
+    realtime issue;
+    real seen_ns;
+    bit [1:0] resp;
+    bit [31:0] value;
+    string what = $sformatf("ABORT aimed %0d cycles from the commit point", offset_cycles);
+    won = 1'b0;
+    reconfig.wait_writable(shadow, seen_ns);
+    api.read_status(value);
+    if (!value[6+shadow])
+      api.validate_expect(shadow, 1'b1, 1 - shadow, $sformatf("shadow bank %0d", shadow));
+    cycle = api.cycle_now();
+    boundary = cycle + (api.now_ns() - cycle_start(cycle) > real'(RaceCycleNs) - 300.0 ? 3 : 2);
+    reconfig.clear_irq();
+    api.expect_commit(boundary, SchedResultArmed, what);
+    commit_point = cycle_start(boundary) - real'(RcMarginNs);
+    issue = dispatch.sim_at(commit_point) + real'(offset_cycles - AbortLatencyCycles)
+        * env.model.core_period;
+    if (issue > $realtime) #(issue - $realtime);
+    else tb_error($sformatf("%s: the commit point passed before the ABORT", what));
+    api.command(SchedAbort, 0, resp);
+    if (resp == 2'b00) begin
+      won = 1'b1;
+      api.expect_result(SchedResultAborted, what);
+      api.read_status(value);
+      if (value[1] || value[2] || value[5] != 1'(1 - shadow))
+        tb_error($sformatf("%s: SCHED_STATUS 0x%03x after a winning ABORT", what, value[10:0]));
+      api.take_irq(value);
+      if (value[IrqCommitRefused] || value[IrqCommitActivated])
+        tb_error($sformatf("%s: IRQ_STATUS 0x%08x after a winning ABORT", what, value));
+      dispatch.wait_ns(cycle_start(boundary) + 600.0);
+      api.expect_status({what, ", past its boundary"}, 1, 1 - shadow, 0, 0, -1, -1, 0);
+    end else if (resp == 2'b10) begin
+      api.expect_result(SchedResultPending, what);
+      tt.activations.push_back(boundary);
+      reconfig.boundaries.push_back(boundary);
+      epoch_boundaries.push_back(boundary);
+      epoch_new_bank.push_back(shadow);
+      send_epoch_frames(boundary);
+      dispatch.wait_ns(cycle_start(boundary) + 600.0);
+      reconfig.check_activation(boundary, shadow, {what, ", activation"});
+    end else tb_error($sformatf("%s: response %0d", what, resp));
   endtask
 
   // a host frame handed to the driver, which polls every few cycles, at at_ns
@@ -458,7 +520,7 @@ class hg_sched_tests;
 
   // frames of the epoch stream around a boundary: arriving before it and reaching the ingress
   // port after it, and arriving after it
-  task send_epoch_frames(longint boundary, ref hg_frame frames[$]);
+  task send_epoch_frames(longint boundary);
     real boundary_ns = cycle_start(boundary);
     int sources[6] = '{1, 1, 2, 3, 3, 2};
     real offsets[6] = '{-1800.0, -60.0, -320.0, -140.0, 200.0, 1500.0};
@@ -466,12 +528,12 @@ class hg_sched_tests;
     for (int i = 0; i < 6; i++) begin
       hg_frame frame = env.make_frame(stream_mac(EpochStream), sources[i], lengths[i]);
       dispatch.send_tt_at(sources[i], frame, boundary_ns + offsets[i]);
-      frames.push_back(frame);
+      epoch_frames.push_back(frame);
     end
-    frames.push_back(env.make_frame(stream_mac(EpochStream), HostPort, 1000));
-    frames.push_back(env.make_frame(stream_mac(EpochStream), HostPort, 60));
-    host_at(frames[$-1], boundary_ns - 90.0 - 4.0 * period_ns());
-    host_at(frames[$], boundary_ns + 400.0);
+    epoch_frames.push_back(env.make_frame(stream_mac(EpochStream), HostPort, 1000));
+    epoch_frames.push_back(env.make_frame(stream_mac(EpochStream), HostPort, 60));
+    host_at(epoch_frames[$-1], boundary_ns - 90.0 - 4.0 * period_ns());
+    host_at(epoch_frames[$], boundary_ns + 400.0);
   endtask
 
   // a 9,216-byte frame committed under the old bank's guard just before the commit point, and
@@ -581,6 +643,7 @@ class hg_sched_tests;
     reconfig.traffic_until = api.cycle_now() + 1;
     sched.stop(cycle_start(reconfig.traffic_until + 2) + 6000.0);
     dispatch.stop_feeds();
+    wait_buffer_idle(1000000.0);
     dispatch.finish(streams);
     tests.check_link_errors();
 
@@ -695,6 +758,7 @@ class hg_sched_tests;
     end
     dispatch.wait_ns(cycle_start(cycle) + 2000.0);
     dispatch.stop_feeds();
+    wait_buffer_idle(1000000.0);
     dispatch.finish(streams);
     tests.check_link_errors();
 
