@@ -164,15 +164,17 @@ the run.
        eight ports and one-beat host frames, each a lookup, a ``STREAM_WRITE``
        to the shadow bank followed at once by ``COMMIT``, or by ``VALIDATE``
        and ``COMMIT``: a write still in progress gives ``WRITE_PENDING`` and
-       SLVERR, and no commit arms. ``ABORT`` aimed from three core cycles
-       before to three after the commit point, each commit either aborted
-       (OKAY, ``ABORTED``, no interrupt) or activated (SLVERR), changing
-       once across the sweep. Frames of a stream routed differently in the
+       SLVERR, and no commit arms. ``ABORT`` aimed at core cycles around the
+       commit point, the aim moved until the outcome changes between two
+       adjacent cycles and then tried one cycle further each way. Each
+       commit is either aborted (OKAY, ``ABORTED``, no interrupt bit, the
+       bank unchanged past the boundary) or activated (SLVERR), and the
+       outcome changes once. Frames of a stream routed differently in the
        two banks, arriving up to 2 us before each boundary (also from the
        host) and after it, must leave by the record of their arrival cycle.
    * - ``reconfig_jumbo_commit``
      - Eight activations in a 25 us cycle, each bringing on port 2 or 3 a
-       first entry at offset 0 where the old bank's entry was at 12,000 ns.
+       first entry at offset 0 where the old bank's entry was at 3,000 ns.
        Before each commit point a 9,216-byte BE5 frame is put on that port's
        wire from 300 ns to 7,300 ns ahead of it (in steps of 1,000 ns over
        the commits) with two more queued behind it, over BE0 at line rate.

@@ -435,7 +435,7 @@ class hg_sched_tests;
           "WRITE_PENDING during an entry write 1; STREAM_WRITE under 64-byte frames on every port ",
           "and one-beat host frames (%.2f lookups per core cycle): %0d trials, %0d still in progress after COMMIT ",
           "(all WRITE_PENDING), %0d of %0d after VALIDATE (all SLVERR), longest write %.0f ns; ",
-          "ABORT aims won %0d, lost %0d (activated), won up to %0d and lost from %+0d cycles after ",
+          "ABORT aims won %0d, lost %0d (activated), won up to %0d and lost from %0d cycles after ",
           "the commit point (write issued %0d cycles ahead of its aim); ",
           "epoch frames arriving up to 2 us before a boundary %0d (old bank %0d), after %0d (new bank %0d)"
         },
@@ -574,16 +574,17 @@ class hg_sched_tests;
     be_streams.push_back(975);
     be_streams.push_back(976);
 
-    // each plan has one entry at offset 0 and one at 12,000 ns, swapped between ports 2 and 3,
-    // so every activation brings a first entry at the boundary on one of them
+    // each plan has one entry at offset 0 and one at 3,000 ns, swapped between ports 2 and 3,
+    // so every activation brings a first entry at the boundary on one of them; the old entry of
+    // the cycle before lies 9,712 ns ahead of the commit point, clear of the jumbo frames
     port2_late.add_stream(970, 9'h004, 14000, 16000);
     port2_late.add_stream(972, 9'h008, 14000, 16000);
     port3_late.add_stream(970, 9'h004, 14000, 16000);
     port3_late.add_stream(972, 9'h008, 14000, 16000);
-    port2_late.add_entry(2, 12000, 970);
+    port2_late.add_entry(2, 3000, 970);
     port2_late.add_entry(3, 0, 972);
     port3_late.add_entry(2, 0, 970);
-    port3_late.add_entry(3, 12000, 972);
+    port3_late.add_entry(3, 3000, 972);
     reconfig.schedules = '{port2_late, port3_late};
     reconfig.union_streams = tt_streams;
     insert_keys(tt_streams);
@@ -657,6 +658,13 @@ class hg_sched_tests;
         if (tt.lower_start[port][i] >= boundary_ns || tt.lower_end[port][i] < commit_point) continue;
         if (boundary_ns - tt.lower_end[port][i] < closest) closest = boundary_ns - tt.lower_end[port][i];
         if (length < 7000.0) continue;
+        tb_info($sformatf(
+                "boundary %0d port %0d: jumbo frame on the wire from %.0f to %.0f ns after the commit point",
+                hazard_boundary[k],
+                port,
+                tt.lower_start[port][i] - commit_point,
+                tt.lower_end[port][i] - commit_point
+                ));
         hazard_frames++;
         if (tt.lower_start[port][i] - commit_point < sigma_min)
           sigma_min = tt.lower_start[port][i] - commit_point;
@@ -669,7 +677,7 @@ class hg_sched_tests;
     tests.results = $sformatf(
         {
           "%0d activations, each with a first entry at offset 0 on port 2 or 3; jumbo frames on ",
-          "that port's wire across its commit point %0d, starting %.0f to %+.0f ns from it; ",
+          "that port's wire across its commit point %0d, starting %.0f to %.0f ns from it; ",
           "closest lower-class end before a first entry at a boundary %.1f ns; TT frames sent %0d, ",
           "away from their entry %0d, worst start error per port (frames early/late ns) %s; ",
           "BE frames offered %0d, forwarded %0d"
