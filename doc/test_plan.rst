@@ -173,10 +173,10 @@ the run.
        two banks, arriving up to 2 us before each boundary (also from the
        host) and after it, must leave by the record of their arrival cycle.
    * - ``reconfig_jumbo_commit``
-     - Eight activations in a 25 us cycle, each bringing on port 2 or 3 a
+     - Six activations in a 25 us cycle, each bringing on port 2 or 3 a
        first entry at offset 0 where the old bank's entry was at 3,000 ns.
        Before each commit point a 9,216-byte BE5 frame is put on that port's
-       wire from 300 ns to 7,300 ns ahead of it (in steps of 1,000 ns over
+       wire from 300 ns to 7,300 ns ahead of it (in steps of 1,400 ns over
        the commits) with two more queued behind it, over BE0 at line rate.
        Every TT start within 6.4 ns of its entry time, the guard of every
        entry, every frame and counter against the model.

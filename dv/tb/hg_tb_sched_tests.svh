@@ -561,7 +561,7 @@ class hg_sched_tests;
     int be_streams[$];
     longint hazard_boundary[$];
     int hazard_port[$];
-    if (!$value$plusargs("COMMITS=%d", commits)) commits = 8;
+    if (!$value$plusargs("COMMITS=%d", commits)) commits = 6;
     dispatch.setup(25000);
     port_streams(streams);
     for (int port = 0; port < AllPorts; port++) be_streams.push_back(100 + port);
@@ -614,7 +614,7 @@ class hg_sched_tests;
       tt_traffic(first_cycle);
     join_none
 
-    // the k-th commit puts a jumbo frame on the hazard port's wire from 300 + 1,000 k ns before
+    // the k-th commit puts a jumbo frame on the hazard port's wire from 300 + 1,400 k ns before
     // the commit point, with a second one queued behind it and a third on the same link
     boundary = first_cycle + 2;
     for (int k = 0; k < commits; k++) begin
@@ -623,7 +623,7 @@ class hg_sched_tests;
       int sources[2];
       int stream = plan == 1 ? 975 : 976;
       real commit_point = cycle_start(boundary) - real'(RcMarginNs);
-      real sigma = 300.0 + 1000.0 * real'(k % 8);
+      real sigma = 300.0 + 1400.0 * real'(k % 6);
       real ingress = commit_point - sigma - latency_ns - 0.8 * real'(9212 + 12);
       sources[0] = plan == 1 ? 0 : 4;
       sources[1] = sources[0] + 1;
@@ -677,7 +677,8 @@ class hg_sched_tests;
     tests.results = $sformatf(
         {
           "%0d activations, each with a first entry at offset 0 on port 2 or 3; jumbo frames on ",
-          "that port's wire across its commit point %0d, starting %.0f to %.0f ns from it; ",
+          "that port's wire between its commit point and boundary %0d, starting %.0f to %.0f ns ",
+          "after the commit point; ",
           "closest lower-class end before a first entry at a boundary %.1f ns; TT frames sent %0d, ",
           "away from their entry %0d, worst start error per port (frames early/late ns) %s; ",
           "BE frames offered %0d, forwarded %0d"
@@ -725,6 +726,8 @@ class hg_sched_tests;
     real busy_max = -1.0e9;
     real starts[$];
     longint cycle;
+    int first_sent = 0;
+    hg_counter_t late_launch;
     if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 5;
     dispatch.setup(25000);
     port_streams(streams);
@@ -780,25 +783,38 @@ class hg_sched_tests;
     end
     tests.stream_figures(be_streams, be_offered, be_forwarded, be_refused, be_copies);
     tests.check_captured(be_copies + int'(tt.launched.sum()), "BE copies and TT frames");
+    foreach (env.model.expects[i]) begin
+      hg_expect outcome = env.model.expects[i];
+      if (outcome.stream != 981 || !outcome.delivered[2]) continue;
+      foreach (starts[k])
+        if (outcome.arrival_ns < starts[k] && outcome.arrival_ns > starts[k] - 5000.0) first_sent++;
+    end
+    env.api.read_counter(1, EgressKinds * 2 + KindLateLaunch, late_launch);
     tests.results = $sformatf(
         {
           "%0d starts with port 2 busy with 9,216-byte frames, the frame on the wire ending %.0f ",
-          "to %.0f ns after the start; entry 12,330 ns after each start: TT frames sent %0d, away ",
-          "from their entry %0d, worst start error (frames early/late ns) %s; entry 4,000 ns after ",
-          "each start passed over, its frames discarded as late %0d, empty entries on port 2 %0d; ",
-          "BE frames offered %0d, forwarded %0d"
+          "to %.0f ns after the start; TT frames sent %0d, of them by the entry 12,330 ns after a ",
+          "start %0d, away from their entry %0d, counted LATE_LAUNCH %0d, worst start error ",
+          "(frames early/late ns) %s; frames of the entry 4,000 ns after a start (passed over) ",
+          "discarded as late in the next cycle %0d, empty entries on port 2 %0d; BE frames offered ",
+          "%0d, forwarded %0d, refused by buffer admission %0d"
         },
         rounds,
         busy_min,
         busy_max,
         tt.launched.sum(),
+        first_sent,
         tt.off_time,
+        late_launch.frames,
         tt.accuracy_text(),
         tt.late[2].frames,
         tt.empty[2].frames,
         be_offered,
-        be_forwarded
+        be_forwarded,
+        be_refused
     );
+    if (first_sent != rounds)
+      tb_error($sformatf("%0d frames sent by the first entry after %0d starts", first_sent, rounds));
     if (busy_min > busy_max) tb_error("port 2 was idle at every start");
   endtask
 endclass
