@@ -15,6 +15,9 @@ TESTS := forwarding registers buffer_exhaustion throughput_random throughput_mix
 	tt_accuracy tt_guard tt_gap_drop tt_late_full_empty tt_window_wrap \
 	reconfig_target reconfig_corners reconfig_refusals
 
+# over 2 CPU minutes each, so outside make test: make test-long
+LONG_TESTS := throughput_random_long throughput_mix_long
+
 # protocols that tshark must find in a test's egress captures
 forwarding_PROTOCOLS := eth vlan ieee8021ad ip ipv6 arp udp tcp icmp
 
@@ -30,6 +33,12 @@ sync_residence_ARGS := +CORE_PPM=-100
 
 # 110 integration cycles of 50 us take about 6.5 CPU minutes
 sync_target_TIMEOUT := 1800
+
+# one millisecond of full load per permutation, seven and three permutations
+throughput_random_long_ARGS := +BUDGET=20000000
+throughput_mix_long_ARGS := +BUDGET=10000000
+throughput_random_long_TIMEOUT := 14400
+throughput_mix_long_TIMEOUT := 7200
 
 # TT starts are measured with the core clock 100 ppm slower than the transmit clock
 tt_accuracy_ARGS := +CORE_PPM=100
@@ -55,7 +64,7 @@ VERILATOR_TB_FLAGS := --binary --timing --assert -O2 --timescale 1ps/1fs --x-ass
 	--output-split 12000 --output-split-cfuncs 3000 --output-groups 64 -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
 	--top-module hg_tb_top -j $(TEST_JOBS)
 
-.PHONY: test test-top test-build test-cases $(addprefix test-,$(TESTS))
+.PHONY: test test-top test-long test-build test-cases $(addprefix test-,$(TESTS) $(LONG_TESTS))
 
 $(TEST_BIN): $(TB_DEPENDS)
 	@mkdir -p $(TEST_BUILD)
@@ -83,15 +92,15 @@ $(TEST_BUILD)/%.result: $(TEST_BIN) $(CASE_PCAPS) FORCE
 
 FORCE:
 
-$(addprefix test-,$(TESTS)): test-%: $(TEST_BUILD)/%.result
+$(addprefix test-,$(TESTS) $(LONG_TESTS)): test-%: $(TEST_BUILD)/%.result
 	@grep -q PASS $<
 
 test: test-top
 
-test-top: $(TEST_BIN) $(CASE_PCAPS)
-	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j $(TEST_JOBS) $(patsubst %,$(TEST_BUILD)/%.result,$(TESTS))
+# verdicts of the named tests, known failures listed but not counted
+define summarize_tests
 	@passed=0; failed=0; known=0; \
-	for name in $(TESTS); do \
+	for name in $(1); do \
 		verdict=$$(cat $(TEST_BUILD)/$$name.result 2>/dev/null || echo FAIL); \
 		reason=$$(grep -E "^$$name( |$$)" $(HG_ROOT)/dv/known_failures.txt | cut -d' ' -f2-); \
 		if [ "$$verdict" = PASS ]; then passed=$$((passed + 1)); \
@@ -102,6 +111,15 @@ test-top: $(TEST_BIN) $(CASE_PCAPS)
 	echo "$$known known failures not counted below"; \
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0
+endef
+
+test-top: $(TEST_BIN) $(CASE_PCAPS)
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j $(TEST_JOBS) $(patsubst %,$(TEST_BUILD)/%.result,$(TESTS))
+	$(call summarize_tests,$(TESTS))
+
+test-long: $(TEST_BIN) $(CASE_PCAPS)
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j $(TEST_JOBS) $(patsubst %,$(TEST_BUILD)/%.result,$(LONG_TESTS))
+	$(call summarize_tests,$(LONG_TESTS))
 
 # coverage: line, branch and cover point figures of the RTL from a second,
 # instrumented build, every top-level test and every unit testbench

@@ -1573,6 +1573,10 @@ class hg_test_runner;
         hg_reconfig_tests reconfig = new(tests);
         reconfig.run(name);
       end
+      "throughput_random_long", "throughput_mix_long": begin
+        hg_egress_tests egress = new(tests);
+        egress.run(name);
+      end
       default: tb_error($sformatf("unknown test %s", name));
     endcase
     report(name, tests);

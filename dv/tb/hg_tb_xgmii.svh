@@ -141,6 +141,7 @@ class hg_xgmii_monitor;
   // good frames since the last window reset, for rate measurements
   int unsigned        window_frames;
   longint unsigned    window_bytes;
+  longint unsigned    window_last_bytes;
   realtime            window_first;
   realtime            window_last;
   int                 stray_characters;
@@ -173,6 +174,7 @@ class hg_xgmii_monitor;
     if (!error_char && frame.fcs_ok) begin
       if (window_frames == 0) window_first = frame.start_time;
       window_last = frame.start_time;
+      window_last_bytes = bytes.size();
       window_frames++;
       window_bytes += bytes.size();
     end
