@@ -1292,27 +1292,44 @@ class hg_tests;
     bit [31:0] value;
     bit [31:0] free_cells;
     bit [31:0] lost_cells;
+    bit [31:0] share;
+    bit [31:0] cycle_len;
+    int port_cells[4] = '{0, 0, 0, 0};
+    int share_limit;
     int discarded = 0;
     int discarded_cells = 0;
-    int burst = 0;
+    int rounds = 0;
+    int recovered = 0;
     env.bus.read(RegFreeCells, idle_free);
+    env.bus.read(reg_share(0, 0), share);
+    share_limit = int'(share[13:0]) + int'(share[29:16]);
     env.api.add_stream(stream_mac(170), 12'd1, 170, 0, 9'h080);
     env.api.add_stream(stream_mac(171), 12'd1, 171, 3, 9'h080);
     env.api.add_stream(stream_mac(172), 12'd1, 172, 0, 9'h040);
     env.bus.write(RegIrqEnable, 32'h0000_1388);
 
-    for (int double_bit = 0; double_bit < 2; double_bit++) begin
+    // one single-bit round, then double-bit rounds until the cells discarded from
+    // ingress port 0 exceed its BE0 share, which a discard that kept the charge
+    // would have used up
+    for (int round = 0; round == 0 || port_cells[0] <= share_limit; round++) begin
+      bit double_bit = round > 0;
       int first = env.model.expects.size();
       int polls = 0;
+      int round_frames = 0;
+      int round_cells = 0;
       realtime first_discard = 1.0e30;
       realtime last_discard = 0.0;
+      if (round == 16) begin
+        tb_error($sformatf("ingress port 0 lost only %0d cells in 15 discards", port_cells[0]));
+        break;
+      end
+      rounds++;
 
       // four ports into one queue of port 7, so the queue has a backlog when the arm is set
       env.model.discard_allowed = double_bit;
       for (int port = 0; port < 4; port++)
       for (int i = 0; i < 16; i++)
       env.drivers[port].send(env.make_frame(stream_mac(170), port, 200 + $urandom_range(1300)));
-      burst += 64;
       #(4000000.0);
       env.bus.write(RegEccInject, 32'(double_bit << 8));
       env.bus.write(RegEccInject, 32'(double_bit << 8) | 32'h8);
@@ -1336,12 +1353,16 @@ class hg_tests;
       for (int i = first; i < env.model.expects.size(); i++) begin
         hg_expect outcome = env.model.expects[i];
         if (outcome.discard_allowed && outcome.delivered == 0) begin
-          discarded++;
-          discarded_cells += (outcome.length + 63) / 64;
+          int cells = (outcome.length + 63) / 64;
+          round_frames++;
+          round_cells += cells;
+          port_cells[outcome.ingress] += cells;
           if (outcome.queued_at < first_discard) first_discard = outcome.queued_at;
           if (outcome.queued_at > last_discard) last_discard = outcome.queued_at;
         end
       end
+      discarded += round_frames;
+      discarded_cells += round_cells;
       for (int i = first; i < env.model.expects.size(); i++) begin
         hg_expect outcome = env.model.expects[i];
         if (outcome.discard_allowed && outcome.delivered != 0
@@ -1349,21 +1370,29 @@ class hg_tests;
             && outcome.queued_at < last_discard - 100000.0)
           tb_error($sformatf("%s left between discarded frames", outcome.frame.describe()));
       end
+      if (double_bit && round_frames == 0)
+        tb_error($sformatf("round %0d: no frame discarded after a double-bit queue link error",
+                           round));
 
-      // logs, interrupts and cells
+      // logs of the queue link RAM, each double-bit error one discard of port 7
       env.bus.read(reg_ecc(3, double_bit ? 1 : 0), value);
-      if (value == 0)
+      if (double_bit ? value != 1 : value == 0)
         tb_error($sformatf(
-                 "queue link %s count is zero", double_bit ? "uncorrectable" : "correctable"));
+                 "queue link %s count %0d", double_bit ? "uncorrectable" : "correctable", value));
       env.bus.read(reg_ecc(3, double_bit ? 0 : 1), value);
       if (value != 0)
         tb_error($sformatf(
                  "queue link %s count %0d", double_bit ? "correctable" : "uncorrectable", value));
-      env.bus.read(reg_ecc(3, 2), value);
-      if (!value[31] || value[30] != double_bit)
-        tb_error($sformatf("queue link ECC_FIRST 0x%08x", value));
+      for (int word = 2; word < 4; word++) begin
+        env.bus.read(reg_ecc(3, word), value);
+        if (!value[31] || value[30] != double_bit || (double_bit && value[17:13] != 5'd7))
+          tb_error($sformatf("queue link ECC_%s 0x%08x", word == 2 ? "FIRST" : "LAST", value));
+      end
+
+      // interrupts and cells
       env.bus.read(RegIrqStatus, value);
-      if (!value[12] || value[8] || (double_bit ? !value[3] || !value[9] : !value[7] || value[9]))
+      if (!value[12] || (double_bit ? !value[3] || !value[9] || value[8] != (round_cells != 0)
+                         : !value[7] || value[9] || value[8]))
         tb_error($sformatf(
                  "IRQ_STATUS 0x%08x after a %s-bit queue link error",
                  value,
@@ -1372,12 +1401,13 @@ class hg_tests;
       if (!env.ctrl_irq()) tb_error("irq_o low with queue link events enabled and set");
       env.bus.read(RegLostCells, lost_cells);
       env.bus.read(RegFreeCells, free_cells);
-      if (double_bit && discarded == 0)
-        tb_error("no frame was discarded after a double-bit queue link error");
-      // the discarded frames' cells are lost to the pool, but the buffer
-      // cannot know them, so they stay out of LOST_CELLS
-      if (lost_cells != 0)
-        tb_error($sformatf("LOST_CELLS %0d after a queue link error", lost_cells));
+      if (lost_cells != discarded_cells)
+        tb_error($sformatf(
+                 "LOST_CELLS %0d after %0d discarded frames of %0d cells",
+                 lost_cells,
+                 discarded,
+                 discarded_cells
+                 ));
       if (free_cells + discarded_cells != idle_free)
         tb_error($sformatf(
                  "FREE_CELLS %0d, the %0d discarded frames held %0d cells, %0d free before",
@@ -1389,15 +1419,55 @@ class hg_tests;
       env.bus.write(RegEccClear, 32'h8);
       env.bus.write(RegIrqStatus, 32'hffff_ffff);
     end
+
+    // ingress port 0 still forwards BE0, with a backlog that needs part of its share
+    for (int i = 0; i < 24; i++) begin
+      env.drivers[0].send(env.make_frame(stream_mac(170), 0, 1500));
+      env.drivers[1].send(env.make_frame(stream_mac(170), 1, 1500));
+    end
+    env.drain(400000000.0);
     finish_and_check('{170, 171, 172});
+
+    // recovery as specified: sources stopped, one cluster cycle and 1 ms, core reset
+    env.bus.read(RegCycleLen, cycle_len);
+    #(real'(cycle_len[29:0]) * 1000.0 + 1.0e9);
+    ctrl_vif.rst_core_n = 1'b0;
+    repeat (20) @(posedge ctrl_vif.clk_core);
+    @(negedge ctrl_vif.clk_core);
+    ctrl_vif.rst_core_n = 1'b1;
+    env.api.wait_ready();
+    env.api.calibrate_time();
+    env.model.forget_all();
+    env.model.reset_config();
+    env.bus.read(RegLostCells, lost_cells);
+    env.bus.read(RegFreeCells, free_cells);
+    if (lost_cells != 0 || free_cells != 8192)
+      tb_error($sformatf("after the core reset LOST_CELLS %0d, FREE_CELLS %0d", lost_cells,
+                         free_cells));
+    env.api.add_stream(stream_mac(170), 12'd1, 170, 0, 9'h080);
+    for (int port = 0; port < 4; port++)
+    for (int i = 0; i < 16; i++) begin
+      env.drivers[port].send(env.make_frame(stream_mac(170), port, 200 + $urandom_range(1300)));
+      recovered++;
+    end
+    env.drain(400000000.0);
+    finish_and_check('{170});
+    env.bus.read(RegFreeCells, free_cells);
+    if (free_cells != 8192) tb_error($sformatf("FREE_CELLS %0d after recovery", free_cells));
     results = $sformatf(
         {
-          "two bursts of %0d frames into one queue, single-bit error corrected, double-bit error ",
-          "discarded %0d frames (%0d cells lost), 48 later frames forwarded"
+          "one single-bit round corrected, %0d double-bit rounds of %0d frames discarded %0d ",
+          "frames and lost %0d cells (%0d from ingress port 0, BE0 share %0d), ports 0 and 1 ",
+          "forwarded 48 frames after them, after the core reset LOST_CELLS 0, FREE_CELLS 8192, %0d frames ",
+          "forwarded"
         },
-        burst / 2,
+        rounds - 1,
+        64,
         discarded,
-        discarded_cells
+        discarded_cells,
+        port_cells[0],
+        share_limit,
+        recovered
     );
   endtask
 
