@@ -37,6 +37,13 @@ the run.
      - Full load on all eight ports in port permutations, random 64 to
        1,518-byte frames and a 64 and 9,216-byte mix, receive clocks up to
        100 ppm slower than transmit. No frame may be lost.
+   * - ``throughput_random_long``, ``throughput_mix_long``
+     - The same load for at least 1 ms per port and permutation (about
+       86,000 random frames and 12,600 frames of the mix). Offered and
+       forwarded frames, the rate offered and the rate sent per port, and
+       the peak buffer occupancy from ``FREE_CELLS`` sampled about every
+       100 ns. They take far longer than the other tests and run by
+       ``make test-long``, not by ``make test``.
    * - ``line_rate_64``, ``line_rate_69``
      - Line rate on all eight ports with 64-byte frames (119 Mframes/s) and
        with 69-byte frames, the worst beat and cell overhead.
@@ -58,7 +65,13 @@ the run.
      - Single and double-bit errors injected into buffer data of a multicast
        frame, error characters on every copy, logs, counters and free cells.
    * - ``queue_ecc``
-     - Single and double-bit errors in a queue link.
+     - A single-bit error in a queue link, then double-bit errors in the
+       queue of one port fed by four, repeated until the cells discarded from
+       ingress port 0 exceed its BE0 share. After each discard
+       ``LOST_CELLS``, ``FREE_CELLS``, the queue link log and the interrupt
+       bits. Port 0 still forwards BE0 under a backlog, and after the
+       specified recovery (sources stopped, one cluster cycle and 1 ms, core
+       reset) ``LOST_CELLS`` reads 0 and ``FREE_CELLS`` 8,192.
    * - ``table_full``
      - Insertions until one is refused, every earlier key still forwarding.
    * - ``stream_update``, ``stream_rewrite``
@@ -197,6 +210,20 @@ the run.
        queued behind a 9,212-byte frame while the time is set forward by 1 s
        and back by 3 ms. The forwarded correction equals the received one
        plus the residence time within 6.4 ns.
+   * - ``sync_late_launch``
+     - A 9,212-byte BE frame on the wire of port 2 when the schedule starts,
+       ahead of the entries of a TT sync frame and a TT frame. The sync frame
+       leaves as start, preamble, SFD and error character and counts as
+       ``LATE_LAUNCH`` and ``SYNC_LATE``, the TT frame is sent whole and late
+       and counts as ``LATE_LAUNCH`` and ``SENT``. In the next cycle both
+       leave on time, with the sync residence time checked.
+   * - ``sync_settings``
+     - Writes of ``SYNC_CYCLE_LEN`` and ``SYNC_CLOSE_DELAY`` refused while
+       synchronization is enabled, the closes and the open collection still
+       at the old settings, then taken while it is off and followed after
+       enabling. Host sync frames of one master paused inside the frame,
+       12 us without a set (accepted) and 20 us across a ``TIME_SET``, which
+       reaches the unit 16 us after the set and counts as ``STEP``.
 
 Unit testbenches and proofs
 ---------------------------

@@ -210,6 +210,11 @@ class hg_axis_driver;
           @(negedge vif.clk);
           if (fire) break;
         end
+        if (beat == frame.host_pause_beat) begin
+          vif.tvalid = 1'b0;
+          #(frame.host_pause);
+          @(negedge vif.clk);
+        end
       end
       vif.tvalid = 1'b0;
       vif.tlast  = 1'b0;

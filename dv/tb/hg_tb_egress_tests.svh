@@ -18,6 +18,8 @@ class hg_egress_tests;
     case (name)
       "throughput_random_long": run_throughput_long(0);
       "throughput_mix_long": run_throughput_long(1);
+      "sync_late_launch": run_sync_late_launch();
+      "sync_settings": run_sync_settings();
       default: tb_error($sformatf("unknown egress test %s", name));
     endcase
   endtask
@@ -154,5 +156,252 @@ class hg_egress_tests;
         free_samples
     );
     tests.check_link_errors();
+  endtask
+
+  // A 9,212-byte BE frame is committed while the schedule is stopped, and the
+  // schedule starts while it is on the wire of port 2, ahead of a TT sync
+  // frame's entry and a plain TT frame's entry. One cycle later the same
+  // entries find the wire free.
+  task run_sync_late_launch();
+    hg_tt_tests cases = new(tests);
+    hg_tt_model tt = cases.tt;
+    int streams[$] = '{700, 701, 702};
+    longint first_cycle;
+    real base;
+    real entries[2] = '{24000.0, 26000.0};
+    hg_counter_t counter;
+    cases.setup(100000);
+    tt.check_sync = 1'b1;
+
+    cases.sched.add_tt_stream(0, 700, 9'h004, 1522, 2000, 15000, stream_mac(700));
+    cases.sched.add_tt_stream(0, 701, 9'h004, 1522, 2000, 15000, stream_mac(701));
+    env.api.add_stream(stream_mac(702), 12'd1, 702, 0, 9'h004);
+    tt.tables[0][2].push_back('{offset: int'(entries[0]), stream: 700, next_cycle: 1'b0});
+    tt.tables[0][2].push_back('{offset: int'(entries[1]), stream: 701, next_cycle: 1'b0});
+    cases.sched.load_tables(0);
+    cases.sched.validate_and_compare(0);
+
+    // late cycle: both TT frames in their slots, the jumbo frame on the wire at the start
+    first_cycle = tt.cycle_of(cases.sched.now_ns()) + 1;
+    base = cases.cycle_start(first_cycle);
+    cases.send_tt_at(1, cases.sync_frame(stream_mac(700), 1, 90, 64'h0000_0123_4567_0000),
+                     base + 5000.0);
+    cases.send_tt_at(3, env.make_frame(stream_mac(701), 3, 300), base + 6000.0);
+    cases.send_tt_at(0, env.make_frame(stream_mac(702), 0, 9212), base + 12000.0);
+    cases.sched.start(0, base + 22000.0);
+
+    // next cycle: the same entries with the wire free
+    base = cases.cycle_start(first_cycle + 1);
+    cases.send_tt_at(1, cases.sync_frame(stream_mac(700), 1, 90, 64'h0000_0123_4567_0000),
+                     base + 5000.0);
+    cases.send_tt_at(3, env.make_frame(stream_mac(701), 3, 300), base + 6000.0);
+    cases.sched.stop(base + 60000.0);
+    cases.stop_feeds();
+    cases.finish(streams);
+    tests.check_link_errors();
+
+    env.api.read_counter(1, EgressKinds * 2 + KindLateLaunch, counter);
+    if (counter.frames != 2) tb_error($sformatf("port 2 LATE_LAUNCH %0d, expected 2", counter.frames));
+    env.api.read_counter(1, EgressKinds * 2 + KindSyncLate, counter);
+    if (counter.frames != 1) tb_error($sformatf("port 2 SYNC_LATE %0d, expected 1", counter.frames));
+    if (tt.late_by[2].size() != 2 || !tt.late_was_sync[2][0] || tt.late_was_sync[2][1])
+      tb_error($sformatf("%0d late starts on port 2, expected the sync frame and then the TT frame",
+                         tt.late_by[2].size()));
+    else
+      tests.results = $sformatf(
+          {
+            "port 2 after a start behind a 9,212-byte BE frame: sync frame due at %.0f ns ",
+            "replaced by start, preamble, SFD and error character %.1f ns late, TT frame due at ",
+            "%.0f ns sent whole %.1f ns late, LATE_LAUNCH %0d, SYNC_LATE %0d (%0d bytes); next cycle ",
+            "%0d TT frames on time (worst %.2f/%.2f ns), sync residence checked %0d, worst error %.2f ns"
+          },
+          entries[0],
+          tt.late_by[2][0],
+          entries[1],
+          tt.late_by[2][1],
+          tt.late_launch[2].frames,
+          tt.sync_late[2].frames,
+          tt.sync_late[2].bytes,
+          tt.launched[2],
+          tt.worst_early[2],
+          tt.worst_late[2],
+          tt.sync_checked,
+          tt.worst_residence
+      );
+  endtask
+
+  task wait_switch(real at_ns);
+    realtime target = env.model.time_origin
+        + (at_ns - env.model.ns_origin) / env.model.ns_per_cycle * env.model.core_period;
+    if (target > $realtime) #(target - $realtime);
+  endtask
+
+  task set_switch_time(longint unsigned ns);
+    env.bus.write(RegTimeSetLo, ns[31:0]);
+    env.bus.write(RegTimeSetHi, ns[63:32]);
+    #(20.0 * env.model.core_period);
+    env.api.calibrate_time();
+  endtask
+
+  task write_sync_setting(bit [15:0] address, bit [31:0] data, bit refused, string name);
+    bit [1:0] resp;
+    bit [31:0] kept;
+    bit [31:0] value;
+    env.bus.read(address, kept);
+    env.bus.write(RegIrqStatus, 32'h800);
+    env.bus.write_order(address, data, AddressWithData, resp);
+    env.bus.read(address, value);
+    if (resp != (refused ? 2'b10 : 2'b00) || value != (refused ? kept : data))
+      tb_error($sformatf(
+               "%s write of %0d %s: response %0d, reads %0d",
+               name,
+               data,
+               refused ? "while enabled" : "while disabled",
+               resp,
+               value
+               ));
+    env.bus.read(RegIrqStatus, value);
+    if (value[11] != refused)
+      tb_error($sformatf("%s write %s: WRITE_REFUSED %0d", name,
+                         refused ? "while enabled" : "while disabled", value[11]));
+    env.bus.write(RegIrqStatus, 32'h800);
+  endtask
+
+  // closes counted since an enable at enabled_ns, and the open collection at now_ns
+  function void expected_closes(longint unsigned enabled_ns, longint unsigned now_ns,
+                                longint unsigned length, longint unsigned delay,
+                                output longint unsigned closes, output longint unsigned open);
+    longint unsigned next = enabled_ns < delay ? enabled_ns + length
+        : ((enabled_ns - delay) / length + 1) * length + delay;
+    closes = now_ns < next ? 0 : (now_ns - next) / length + 1;
+    open = (now_ns - delay) / length + 1;
+  endfunction
+
+  task check_closes(longint unsigned enabled_ns, longint unsigned length, longint unsigned delay,
+                    int unsigned closes_before, string when, output int unsigned closes);
+    longint unsigned now_ns;
+    realtime sampled;
+    longint unsigned expected;
+    longint unsigned open;
+    bit [31:0] collection;
+    env.api.read_time(now_ns, sampled);
+    env.bus.read(RegSyncCollection, collection);
+    env.bus.read(RegSyncCloses, closes);
+    expected_closes(enabled_ns, now_ns, length, delay, expected, open);
+    if (closes != closes_before + expected || collection != 32'(open))
+      tb_error($sformatf(
+               "%s: SYNC_CLOSES %0d and SYNC_COLLECTION %0d at %0d ns, expected %0d and %0d",
+               when,
+               closes,
+               collection,
+               now_ns,
+               closes_before + expected,
+               32'(open)
+               ));
+  endtask
+
+  // a host sync frame of master 0 that stops after its third beat
+  function hg_frame host_sync(hg_sync_tests sync_cases, realtime pause);
+    hg_sync_frame frame = sync_cases.make_sync(stream_mac(320), HostPort, 0, 0, 64'h0);
+    frame.host_pause_beat = pause > 0.0 ? 2 : -1;
+    frame.host_pause = pause;
+    return frame;
+  endfunction
+
+  task check_master0(int unsigned accepted, int unsigned steps, string when);
+    bit [31:0] value;
+    env.bus.read(reg_sync_master(0, 2), value);
+    if (value != accepted)
+      tb_error($sformatf("%s: SYNC_MASTER_ACCEPTED 0 is %0d, expected %0d", when, value, accepted));
+    for (int reason = 0; reason < 6; reason++) begin
+      env.bus.read(RegSyncDropStep + 16'(4 * reason), value);
+      if (value != (reason == 0 ? steps : 0))
+        tb_error($sformatf("%s: SYNC_DROP register %0d reads %0d", when, reason, value));
+    end
+  endtask
+
+  // Settings written while synchronization runs are refused, and taken while
+  // it is off. Host sync frames of master 0 then pause inside the frame, one
+  // across a TIME_SET.
+  task run_sync_settings();
+    hg_sync_tests sync_cases = new(tests);
+    hg_stream_rec_t record = '{default: 0};
+    int code;
+    longint unsigned base = 64'd2_000_000_000;
+    longint unsigned enabled_ns;
+    int unsigned closes_old;
+    int unsigned closes_new;
+    hg_frame paused;
+    hg_frame stepped;
+    hg_frame after;
+    realtime set_at;
+
+    // enabled 20 us into a 50 us cycle, 10 us after a close point
+    set_switch_time(base + 20000);
+    env.bus.write(RegControl, 32'h1);
+    enabled_ns = longint'(env.model.ns_at($realtime));
+    write_sync_setting(RegSyncCycleLen, 40000, 1'b1, "SYNC_CYCLE_LEN");
+    write_sync_setting(RegSyncCloseDelay, 12000, 1'b1, "SYNC_CLOSE_DELAY");
+    wait_switch(real'(base + 135000));
+    check_closes(enabled_ns, 50000, 10000, 0, "after the refused writes", closes_old);
+
+    // taken while disabled, then enabled again at 60 us and 12 us
+    env.bus.write(RegControl, 32'h0);
+    write_sync_setting(RegSyncCycleLen, 60000, 1'b0, "SYNC_CYCLE_LEN");
+    write_sync_setting(RegSyncCloseDelay, 12000, 1'b0, "SYNC_CLOSE_DELAY");
+    wait_switch(real'(base + 143000));
+    env.bus.write(RegControl, 32'h1);
+    enabled_ns = longint'(env.model.ns_at($realtime));
+    wait_switch(real'(base + 300000));
+    check_closes(enabled_ns, 60000, 12000, closes_old, "with the new settings", closes_new);
+
+    // master 0 on the host port
+    record.valid = 1'b1;
+    record.class_code = 1;
+    record.max_len = 9216;
+    env.api.write_stream(0, 320, record, code);
+    env.api.insert_key(stream_mac(320), 12'd1, 320, code);
+    if (code != TblOk) tb_error($sformatf("INSERT for stream 320: status %0d", code));
+    sync_cases.configure_master(0, 1'b1, HostPort, 320, 0);
+
+    // a pause of 12 us without a set: accepted
+    base = 64'd3_000_000_000;
+    set_switch_time(base + 15000);
+    wait_switch(real'(base + 17000));
+    paused = host_sync(sync_cases, 12000000.0);
+    env.host_driver.send(paused);
+    wait_switch(real'(base + 33000));
+    check_master0(1, 0, "12 us pause");
+
+    // a pause of 20 us with a TIME_SET 4 us into it: the record reaches the unit
+    // 16 us after the set and is counted as STEP
+    stepped = host_sync(sync_cases, 20000000.0);
+    env.host_driver.send(stepped);
+    wait (stepped.start_time != 0.0);
+    #(4000000.0);
+    set_at = $realtime;
+    base = 64'd3_000_600_000;
+    set_switch_time(base + 20000);
+    #(set_at + 19000000.0 - $realtime);
+    check_master0(1, 1, "20 us pause across a set");
+
+    // an unpaused frame 20 us after the set: accepted
+    wait_switch(real'(base + 40000));
+    after = host_sync(sync_cases, 0.0);
+    env.host_driver.send(after);
+    wait_switch(real'(base + 45000));
+    check_master0(2, 1, "after the set");
+    env.bus.write(RegControl, 32'h0);
+    tests.finish_and_check('{320});
+    tests.results = $sformatf(
+        {
+          "SYNC_CYCLE_LEN and SYNC_CLOSE_DELAY writes while enabled refused, %0d closes at 50 us ",
+          "after them; taken while disabled, %0d closes at 60 us and 12 us after enabling; host ",
+          "sync frames: 12 us pause accepted, 20 us pause across a TIME_SET counted as STEP, ",
+          "frame 20 us after the set accepted"
+        },
+        closes_old,
+        closes_new - closes_old
+    );
   endtask
 endclass

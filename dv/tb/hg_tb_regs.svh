@@ -113,7 +113,8 @@ typedef enum int {
   KindScrubbed = 6,
   KindGapDrop = 7,
   KindTtEmpty = 8,
-  KindUnderrun = 9
+  KindUnderrun = 9,
+  KindSyncLate = 10
 } hg_egress_kind_e;
 
 localparam int EgressKinds = 16;

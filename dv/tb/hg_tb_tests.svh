@@ -1643,7 +1643,7 @@ class hg_test_runner;
         hg_reconfig_tests reconfig = new(tests);
         reconfig.run(name);
       end
-      "throughput_random_long", "throughput_mix_long": begin
+      "throughput_random_long", "throughput_mix_long", "sync_late_launch", "sync_settings": begin
         hg_egress_tests egress = new(tests);
         egress.run(name);
       end

@@ -90,6 +90,14 @@ class hg_tt_model;
   hg_counter_t     gap_drops       [MacPorts];
   hg_counter_t     scrubbed        [MacPorts];
 
+  // launches that found the transmitter still busy, and the end of the last frame on each wire
+  hg_counter_t     late_launch     [MacPorts];
+  hg_counter_t     sync_late       [MacPorts];
+  real             late_by         [MacPorts] [       $];
+  bit              late_was_sync   [MacPorts] [       $];
+  real             wire_end        [MacPorts];
+  real             start_times     [       $];
+
   // measured results
   int unsigned     launched        [MacPorts];
   real             worst_early     [MacPorts];
@@ -171,6 +179,7 @@ class hg_tt_model;
   function void start(real at_ns, real margin_ns = 100.0);
     running = 1'b1;
     stop_ns = 1.0e30;
+    start_times.push_back(at_ns);
     for (int port = 0; port < MacPorts; port++) begin
       longint cycle = cycle_of(at_ns);
       int count = tables[bank_of(cycle)][port].size();
@@ -427,11 +436,19 @@ class hg_tt_model;
   function bit on_egress(hg_frame frame);
     int  port = frame.egress;
     bit  aborted = frame.error_char || !frame.fcs_ok;
+    bit  stub;
     real start_ns;
+    real busy_until;
     if (port >= MacPorts) return 1'b0;
     if (check_sync) check_residence(frame);
     start_ns = model.ns_at(frame.start_time);
     advance(port, start_ns);
+
+    // a late sync frame leaves as start, preamble, SFD and an error character
+    stub = aborted && frame.data.size() == 0;
+    busy_until = wire_end[port];
+    wire_end[port] = start_ns + 0.8 * (stub ? 9.0 : real'(frame.data.size() + 12));
+    if (stub) return claim_sync_stub(port, start_ns, busy_until);
     if (trace)
       $display(
           "tt: port %0d frame len %0d [%s] from %.1f to %.1f ns",
@@ -448,6 +465,21 @@ class hg_tt_model;
       real error_ns;
       if (!model.frame_matches(launch.outcome, frame, aborted)) continue;
       error_ns = start_ns - launch.entry_ns;
+      if (busy_until > launch.entry_ns + TtAccuracyNs) begin
+        check_late_start(port, launch, start_ns, busy_until, 1'b0);
+        if (hg_model::sync_payload(launch.outcome.out_bytes) >= 0)
+          tb_error($sformatf(
+                   "port %0d: sync frame of stream %0d sent whole %.1f ns after its entry",
+                   port,
+                   launch.stream,
+                   error_ns
+                   ));
+        if (aborted) launch.outcome.aborted[port] = 1'b1;
+        else launch.outcome.delivered[port] = 1'b1;
+        model.checked++;
+        launches[port].delete(i);
+        return 1'b1;
+      end
       if (error_ns < worst_early[port]) worst_early[port] = error_ns;
       if (error_ns > worst_late[port]) worst_late[port] = error_ns;
       if (error_ns > TtAccuracyNs || error_ns < -TtAccuracyNs) off_time++;
@@ -487,6 +519,55 @@ class hg_tt_model;
     return 1'b0;
   endfunction
 
+  // a launch found late starts as soon as the frame ahead of it has left the wire
+  function void check_late_start(int port, hg_tt_launch launch, real start_ns, real busy_until,
+                                 bit sync_stub);
+    late_launch[port].frames++;
+    late_by[port].push_back(start_ns - launch.entry_ns);
+    late_was_sync[port].push_back(sync_stub);
+    if (start_ns < busy_until - calibration_ns || start_ns > busy_until + 192.0)
+      tb_error($sformatf(
+               "port %0d: late TT frame of stream %0d started at %.1f ns, the wire was free at %.1f ns",
+               port,
+               launch.stream,
+               start_ns,
+               busy_until
+               ));
+  endfunction
+
+  // the first sync launch of the port, which must have found its transmitter busy
+  function bit claim_sync_stub(int port, real start_ns, real busy_until);
+    for (int i = 0; i < launches[port].size(); i++) begin
+      hg_tt_launch launch = launches[port][i];
+      if (hg_model::sync_payload(launch.outcome.out_bytes) < 0) continue;
+      if (busy_until <= launch.entry_ns + TtAccuracyNs)
+        tb_error($sformatf(
+                 "port %0d: sync frame of stream %0d for the entry at %.1f ns ended at its start, wire free at %.1f ns",
+                 port,
+                 launch.stream,
+                 launch.entry_ns,
+                 busy_until
+                 ));
+      check_late_start(port, launch, start_ns, busy_until, 1'b1);
+      sync_late[port].frames++;
+      sync_late[port].bytes += launch.outcome.out_bytes.size();
+      launch.outcome.egress_dropped[port] = 1'b1;
+      model.checked++;
+      launches[port].delete(i);
+      return 1'b1;
+    end
+    tb_error($sformatf("port %0d: frame ended after its SFD at %.1f ns, no sync frame due", port,
+                       start_ns));
+    return 1'b1;
+  endfunction
+
+  // a lower-class frame committed before a start is not guarded
+  function bit before_start(real lower_ns, real entry_ns);
+    foreach (start_times[i])
+    if (lower_ns <= start_times[i] + 200.0 && start_times[i] <= entry_ns) return 1'b1;
+    return 1'b0;
+  endfunction
+
   // no lower-class frame may be on the wire from T - G - E up to an entry time T
   function void check_guard();
     for (int port = 0; port < MacPorts; port++) begin
@@ -501,6 +582,7 @@ class hg_tt_model;
             i < lower_start[port].size() && lower_start[port][i] < entry_ns - calibration_ns;
             i++
         ) begin
+          if (before_start(lower_start[port][i], entry_ns)) continue;
           if (entry_ns - lower_end[port][i] < closest_end)
             closest_end = entry_ns - lower_end[port][i];
           if (lower_end[port][i] > entry_ns - real'(TtGapNs + TtLaunchErrorNs) + calibration_ns) begin
@@ -534,6 +616,8 @@ class hg_tt_model;
       model.egress_count[port][KindTtEmpty]  = empty[port];
       model.egress_count[port][KindGapDrop]  = gap_drops[port];
       model.egress_count[port][KindScrubbed] = scrubbed[port];
+      model.egress_count[port][KindLateLaunch] = late_launch[port];
+      model.egress_count[port][KindSyncLate] = sync_late[port];
     end
   endfunction
 

@@ -75,6 +75,10 @@ class hg_frame;
   // host input beats with their own tkeep, filled from data in order
   bit          [ 7:0] host_keep      [$];
 
+  // host input held without tvalid after this beat, for host_pause
+  int                 host_pause_beat = -1;
+  realtime            host_pause;
+
   function new(const ref hg_bytes_t bytes);
     data = bytes;
   endfunction
