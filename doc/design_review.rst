@@ -243,6 +243,7 @@ and medium for a budget or a target that could not be met as planned.
        ``STEP``.
      - Top-level test ``sync_settings`` (a host sync frame paused across a
        time set, counted in ``SYNC_DROP_STEP``).
+   * - R4-4
      - A double-bit error in a queue link discarded the rest of the queue but
        kept the discarded frames' admission charge and left their cells out
        of ``LOST_CELLS``. Repeated errors used up the share of the frames'
