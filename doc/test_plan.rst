@@ -328,7 +328,7 @@ named by group and coverpoint, and each of its bins must be hit.
        receive FIFO drops.
    * - ``egress.kind``
      - Every egress counter kind is counted at least once, one bin per kind
-       from ``SENT`` to ``UNDERRUN``, from the egress ports, the dispatchers
+       from ``SENT`` to ``SYNC_LATE``, from the egress ports, the dispatchers
        and the queue manager's discards.
    * - ``schedule``
      - A validation ends, a commit is activated, a commit is refused, a

@@ -63,6 +63,7 @@ module hg_tb_cover
       bins gap_drop = {HG_EG_GAP_DROP};
       bins tt_empty = {HG_EG_TT_EMPTY};
       bins underrun = {HG_EG_UNDERRUN};
+      bins sync_late = {HG_EG_SYNC_LATE};
     }
   endgroup
 

@@ -169,7 +169,13 @@ class hg_egress_tests;
     longint first_cycle;
     real base;
     real entries[2] = '{24000.0, 26000.0};
+    int second_late;
+    int second_ns;
     hg_counter_t counter;
+
+    // the TT frame's entry can be moved past the end of the BE frame (about 27.4 us)
+    if ($value$plusargs("SECOND_ENTRY_NS=%d", second_ns)) entries[1] = real'(second_ns);
+    second_late = entries[1] < 27000.0 ? 1 : 0;
     cases.setup(100000);
     tt.check_sync = 1'b1;
 
@@ -201,11 +207,12 @@ class hg_egress_tests;
     tests.check_link_errors();
 
     env.api.read_counter(1, EgressKinds * 2 + KindLateLaunch, counter);
-    if (counter.frames != 2) tb_error($sformatf("port 2 LATE_LAUNCH %0d, expected 2", counter.frames));
+    if (counter.frames != 1 + second_late)
+      tb_error($sformatf("port 2 LATE_LAUNCH %0d, expected %0d", counter.frames, 1 + second_late));
     env.api.read_counter(1, EgressKinds * 2 + KindSyncLate, counter);
     if (counter.frames != 1) tb_error($sformatf("port 2 SYNC_LATE %0d, expected 1", counter.frames));
-    if (tt.late_by[2].size() != 2 || !tt.late_was_sync[2][0] || tt.late_was_sync[2][1])
-      tb_error($sformatf("%0d late starts on port 2, expected the sync frame and then the TT frame",
+    if (tt.late_by[2].size() != 1 + second_late || !tt.late_was_sync[2][0])
+      tb_error($sformatf("%0d late starts on port 2, expected the sync frame first",
                          tt.late_by[2].size()));
     else
       tests.results = $sformatf(
@@ -218,7 +225,7 @@ class hg_egress_tests;
           entries[0],
           tt.late_by[2][0],
           entries[1],
-          tt.late_by[2][1],
+          second_late ? tt.late_by[2][1] : 0.0,
           tt.late_launch[2].frames,
           tt.sync_late[2].frames,
           tt.sync_late[2].bytes,

@@ -448,6 +448,9 @@ class hg_tt_model;
     stub = aborted && frame.data.size() == 0;
     busy_until = wire_end[port];
     wire_end[port] = start_ns + 0.8 * (stub ? 9.0 : real'(frame.data.size() + 12));
+    if (stub && (frame.framing_error || frame.end_char != 8'hfe))
+      tb_error($sformatf("port %0d: frame at %.1f ns ended by 0x%02x %s its SFD", port, start_ns,
+                         frame.end_char, frame.framing_error ? "before" : "after"));
     if (stub) return claim_sync_stub(port, start_ns, busy_until);
     if (trace)
       $display(
@@ -519,7 +522,8 @@ class hg_tt_model;
     return 1'b0;
   endfunction
 
-  // a launch found late starts as soon as the frame ahead of it has left the wire
+  // a launch found late starts once the frame ahead of it has left the wire, within the
+  // fetch latency
   function void check_late_start(int port, hg_tt_launch launch, real start_ns, real busy_until,
                                  bit sync_stub);
     late_launch[port].frames++;

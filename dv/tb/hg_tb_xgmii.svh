@@ -168,6 +168,7 @@ class hg_xgmii_monitor;
     end
     frame.egress = port;
     frame.end_char = end_char;
+    frame.framing_error = state == Preamble;
     frame.start_time = current.start_time;
     frame.start_lane = current.start_lane;
     frames++;
