@@ -67,11 +67,12 @@ the run.
    * - ``queue_ecc``
      - A single-bit error in a queue link, then double-bit errors in the
        queue of one port fed by four, repeated until the cells discarded from
-       ingress port 0 exceed its BE0 share. After each discard
-       ``LOST_CELLS``, ``FREE_CELLS``, the queue link log and the interrupt
-       bits. Port 0 still forwards BE0 under a backlog, and after the
-       specified recovery (sources stopped, one cluster cycle and 1 ms, core
-       reset) ``LOST_CELLS`` reads 0 and ``FREE_CELLS`` 8,192.
+       ingress port 0 exceed its BE0 share, set to 64 cells. After each
+       discard ``LOST_CELLS``, ``FREE_CELLS``, the queue link log and the
+       interrupt bits. Port 0 then still forwards BE0. The recovery stops the
+       sources, waits until every stored frame has left, which stands in for
+       the specified cluster cycle and 1 ms, and resets the core, after which
+       ``LOST_CELLS`` reads 0 and ``FREE_CELLS`` 8,192.
    * - ``table_full``
      - Insertions until one is refused, every earlier key still forwarding.
    * - ``stream_update``, ``stream_rewrite``

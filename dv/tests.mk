@@ -15,7 +15,7 @@ TESTS := forwarding registers buffer_exhaustion throughput_random throughput_mix
 	tt_accuracy tt_guard tt_gap_drop tt_late_full_empty tt_window_wrap \
 	reconfig_target reconfig_corners reconfig_refusals sync_late_launch sync_settings
 
-# over 2 CPU minutes each, so outside make test: make test-long
+# about 17 and 8 CPU minutes, so they run by make test-long and not by make test
 LONG_TESTS := throughput_random_long throughput_mix_long
 
 # protocols that tshark must find in a test's egress captures
