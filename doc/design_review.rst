@@ -9,6 +9,7 @@ review of the release. Every finding that held is listed
 review of the finished RTL. Every finding that held is listed
 synchronization units were built and proved, and case R4-1 in a code review
 of the released RTL. Every finding that held is listed
+review of the finished RTL. Every finding that held is listed
 below with the fix taken and the test or run that covers it.
 
 Severity is high for a lost, duplicated, late or corrupted frame or a hang,
@@ -283,6 +284,7 @@ and medium for a budget or a target that could not be met as planned.
        ``STEP``.
      - Top-level test ``sync_settings`` (a host sync frame paused across a
        time set, counted in ``SYNC_DROP_STEP``).
+   * - R4-4
      - A double-bit error in a queue link discarded the rest of the queue but
        kept the discarded frames' admission charge and left their cells out
        of ``LOST_CELLS``. Repeated errors used up the share of the frames'
