@@ -36,7 +36,8 @@ tt_accuracy_ARGS := +CORE_PPM=100
 
 TB_SOURCES := $(HG_ROOT)/dv/tb/hg_tb_pkg.sv $(HG_ROOT)/dv/tb/hg_xgmii_if.sv $(HG_ROOT)/dv/tb/hg_axil_if.sv \
 	$(HG_ROOT)/dv/tb/hg_axis_if.sv $(HG_ROOT)/dv/tb/hg_tb_ctrl_if.sv $(HG_ROOT)/dv/tb/hg_tb_top.sv \
-	$(HG_ROOT)/dv/tb/hg_tb_guard_check.sv $(HG_ROOT)/dv/tb/hg_tb_slot_check.sv
+	$(HG_ROOT)/dv/tb/hg_tb_guard_check.sv $(HG_ROOT)/dv/tb/hg_tb_slot_check.sv \
+	$(HG_ROOT)/dv/tb/hg_tb_buffer_check.sv $(HG_ROOT)/dv/tb/hg_tb_epoch_check.sv $(HG_ROOT)/dv/tb/hg_tb_cuckoo_check.sv
 TB_DEPENDS := $(TB_SOURCES) $(wildcard $(HG_ROOT)/dv/tb/*.svh) $(wildcard $(HG_ROOT)/rtl/*/*.sv) \
 	$(wildcard $(HG_ROOT)/rtl/*/*.svh) $(HG_ROOT)/rtl/hg_top.f
 CASE_SCRIPTS := $(wildcard $(HG_ROOT)/dv/tests/cases/*.py)

@@ -65,18 +65,3 @@ module hg_tb_guard_check
              tt_send |-> resolve_i && fetch_i.launch_cont_ns[31:0] == pending_time_i)
 
 endmodule
-
-bind hg_dispatch hg_tb_guard_check u_tb_guard_check (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .fetch_valid_i (fetch_valid_o),
-    .fetch_ready_i (fetch_ready_i),
-    .fetch_i       (fetch_o),
-    .running_i     (running),
-    .pending_i     (pending),
-    .pending_time_i(pending_time),
-    .next_known_i  (next_known),
-    .next_time_i   (next_time),
-    .resolve_i     (resolve),
-    .empty_i       (empty)
-);

@@ -147,20 +147,3 @@ module hg_tb_slot_check
   end
 
 endmodule
-
-bind hg_top hg_tb_slot_check #(
-    .STREAMS(STREAMS)
-) u_tb_slot_check (
-    .clk_i             (clk_core_i),
-    .rst_ni            (rst_core_n),
-    .tt_enq_i          (tt_enq),
-    .tt_enq_rsp_valid_i(tt_enq_rsp_valid),
-    .tt_enq_refused_i  (tt_enq_refused),
-    .slot_req_valid_i  (slot_req_valid),
-    .slot_req_i        (slot_req),
-    .slot_rsp_valid_i  (slot_rsp_valid),
-    .slot_rsp_i        (slot_rsp),
-    .fetch_valid_i     (fetch_valid),
-    .fetch_ready_i     (fetch_ready),
-    .fetch_i           (fetch)
-);

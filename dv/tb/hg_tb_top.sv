@@ -162,3 +162,78 @@ module hg_tb_top;
     hg_test_runner::run();
   end
 endmodule
+
+// property checkers of the formal proofs, in every test
+bind hg_buffer_manager hg_tb_buffer_check #(
+    .CELLS(CELLS)
+) u_tb_buffer_check (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .chain_valid_i  (chain_valid_o),
+    .chain_i        (chain_o),
+    .release_valid_i(release_valid_i),
+    .release_ready_i(release_ready_o),
+    .release_i      (release_i),
+    .free_valid_i   (free_valid_i),
+    .free_ready_i   (free_ready_o),
+    .free_i         (free_i),
+    .alloc_take_i   (alloc_take),
+    .splice_valid_i (splice_valid),
+    .splice_ready_i (splice_ready),
+    .splice_i       (splice),
+    .free_cells_i   (free_cells_o),
+    .lost_cells_i   (lost_cells_o)
+);
+
+bind hg_top hg_tb_epoch_check u_tb_epoch_check (
+    .clk_i  (clk_core_i),
+    .rst_ni (rst_core_n),
+    .epoch_i(epoch)
+);
+
+bind hg_classifier hg_tb_cuckoo_check u_tb_cuckoo_check (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .table_req_valid_i (table_req_valid_i),
+    .table_req_ready_i (table_req_ready_o),
+    .table_req_i       (table_req_i),
+    .table_rsp_valid_i (table_rsp_valid_o),
+    .table_rsp_i       (table_rsp_o),
+    .lookup_read_i     (u_lookup.hash_valid_q),
+    .lookup_key_i      (u_lookup.hash_q.key),
+    .lookup_short_i    (u_lookup.hash_q.short_header),
+    .lookup_rsp_valid_i(lookup_rsp_valid_o),
+    .lookup_rsp_i      (lookup_rsp_o)
+);
+
+bind hg_dispatch hg_tb_guard_check u_tb_guard_check (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .fetch_valid_i (fetch_valid_o),
+    .fetch_ready_i (fetch_ready_i),
+    .fetch_i       (fetch_o),
+    .running_i     (running),
+    .pending_i     (pending),
+    .pending_time_i(pending_time),
+    .next_known_i  (next_known),
+    .next_time_i   (next_time),
+    .resolve_i     (resolve),
+    .empty_i       (empty)
+);
+
+bind hg_top hg_tb_slot_check #(
+    .STREAMS(STREAMS)
+) u_tb_slot_check (
+    .clk_i             (clk_core_i),
+    .rst_ni            (rst_core_n),
+    .tt_enq_i          (tt_enq),
+    .tt_enq_rsp_valid_i(tt_enq_rsp_valid),
+    .tt_enq_refused_i  (tt_enq_refused),
+    .slot_req_valid_i  (slot_req_valid),
+    .slot_req_i        (slot_req),
+    .slot_rsp_valid_i  (slot_rsp_valid),
+    .slot_rsp_i        (slot_rsp),
+    .fetch_valid_i     (fetch_valid),
+    .fetch_ready_i     (fetch_ready),
+    .fetch_i           (fetch)
+);
