@@ -36,22 +36,27 @@ test-unit:
 	$(MAKE) -C dv/unit/reconfig
 	$(MAKE) -C dv/unit/dispatch
 
-formal:
+# One target per proof task, each in its own folder, so that make -j runs
+# them side by side. sby exits non-zero on a failed assertion, an unreached
+# cover, an undecided induction or a time-out.
+FORMAL_TASKS := buffer-bmc buffer-cover cuckoo-bmc cuckoo-cover reconfig-prove reconfig-cover \
+	guard-prove guard-cover overlap-bmc overlap-narrow overlap-invariants overlap-cover slots-bmc slots-cover \
+	outcome-bmc outcome-invariants outcome-cover
+FORMAL_SBY_buffer := formal/buffer/hg_buffer.sby
+FORMAL_SBY_cuckoo := formal/classifier/hg_cuckoo.sby
+FORMAL_SBY_reconfig := formal/reconfig/hg_reconfig.sby
+FORMAL_SBY_guard := formal/dispatch/hg_guard.sby
+FORMAL_SBY_overlap := formal/dispatch/hg_overlap.sby
+FORMAL_SBY_slots := formal/dispatch/hg_slots.sby
+FORMAL_SBY_outcome := formal/dispatch/hg_slot_outcome.sby
+
+.PHONY: $(addprefix formal-,$(FORMAL_TASKS))
+
+formal: $(addprefix formal-,$(FORMAL_TASKS))
+
+$(addprefix formal-,$(FORMAL_TASKS)): formal-%:
 	mkdir -p $(BUILD)/formal
-	$(SBY) -f formal/buffer/hg_buffer.sby -d $(BUILD)/formal/buffer
-	$(SBY) -f formal/classifier/hg_cuckoo.sby -d $(BUILD)/formal/classifier
-	$(SBY) -f formal/reconfig/hg_reconfig.sby -d $(BUILD)/formal/reconfig_prove prove
-	$(SBY) -f formal/reconfig/hg_reconfig.sby -d $(BUILD)/formal/reconfig_cover cover
-	$(SBY) -f formal/dispatch/hg_guard.sby -d $(BUILD)/formal/dispatch_guard_prove prove
-	$(SBY) -f formal/dispatch/hg_guard.sby -d $(BUILD)/formal/dispatch_guard_cover cover
-	$(SBY) -f formal/dispatch/hg_slots.sby -d $(BUILD)/formal/dispatch_slots_bounded bounded
-	$(SBY) -f formal/dispatch/hg_slots.sby -d $(BUILD)/formal/dispatch_slots_cover cover
-	$(SBY) -f formal/dispatch/hg_overlap.sby -d $(BUILD)/formal/dispatch_overlap_bounded bounded
-	$(SBY) -f formal/dispatch/hg_overlap.sby -d $(BUILD)/formal/dispatch_overlap_cover cover
-	$(SBY) -f formal/dispatch/hg_slot_outcome.sby -d $(BUILD)/formal/dispatch_outcome_bounded bounded
-	$(SBY) -f formal/dispatch/hg_slot_outcome.sby -d $(BUILD)/formal/dispatch_outcome_invariants invariants
-	$(SBY) -f formal/dispatch/hg_slot_outcome.sby -d $(BUILD)/formal/dispatch_outcome_cover cover
-	$(SBY) -f formal/dispatch/hg_overlap.sby -d $(BUILD)/formal/dispatch_overlap_invariants invariants
+	$(SBY) -f $(FORMAL_SBY_$(word 1,$(subst -, ,$*))) -d $(BUILD)/formal/$* $(word 2,$(subst -, ,$*))
 
 mutants:
 	python3 scripts/mutants.py run --table dv/mutants/mutants.tsv

@@ -1,6 +1,21 @@
+[tasks]
+bmc
+cover
+
 [options]
-mode bmc
-depth 29
+# Bounded, 32 cycles from reset. The last release of a two-destination
+# frame is first reached at step 28 and its count completes two cycles
+# later, when the frame's cells are queued to return, so the depth covers
+# a multicast frame from its first beat to the return of its cells. An
+# induction would need the free lists, cell links and reference counts tied
+# to the harness's frame table by invariants over their RAMs, which were
+# not written, and abc pdr left outputs undecided after 20 minutes.
+bmc: mode bmc
+bmc: depth 32
+bmc: timeout 3600
+cover: mode cover
+cover: depth 32
+cover: timeout 3600
 
 [engines]
 smtbmc yices

@@ -364,14 +364,26 @@ module hg_buffer_formal
   logic splice_q;
   logic [1:0] splice_list_q;
 
+  // the last release of a two-destination frame, and its count completing
+  logic [ACTIVE-1:0] last_release;
+
+  always_comb begin
+    for (int unsigned port = 0; port < ACTIVE; port++) begin
+      last_release[port] = release_valid[port] && release_ready[port]
+                        && frame_q[release_pick[port]].owed == (2'b01 << port);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     splice_q      <= u_buffer.u_free_lists.splice_wr_o;
     splice_list_q <= u_buffer.u_free_lists.splice_list;
     if (rst_ni) begin
+      cover (last_release[1] && frame_q[release_pick[1]].destinations == 4'd2);
+      cover (u_buffer.u_release.complete
+             && u_buffer.u_release.stage2_q.request.destinations == 4'd2);
       cover (splice_q && u_buffer.u_free_lists.pop_fire
              && u_buffer.u_free_lists.pop_list == splice_list_q);
       cover (chain_valid[0] && chain.denied && chain.cells != '0);
-      cover (lost_cells != '0);
     end
   end
 `endif

@@ -1,8 +1,20 @@
+[tasks]
+bmc
+cover
+
 [options]
-mode bmc
-# bounded proof, 32 cycles from any consistent starting table: one insertion
-# with a four-move path takes 28 cycles when the read ports are free
-depth 32
+# Bounded, 32 cycles from any consistent starting table: one insertion with
+# a four-move path takes 28 cycles when the read ports are free. An
+# unbounded proof would need the insertion engine's path registers tied to
+# the table by invariants, and abc pdr had not converged after a minute
+# per frame. The covers reach a present key moved by another insertion and
+# then looked up within the same depth.
+bmc: mode bmc
+bmc: depth 32
+bmc: timeout 3600
+cover: mode cover
+cover: depth 32
+cover: timeout 3600
 
 [engines]
 smtbmc bitwuzla

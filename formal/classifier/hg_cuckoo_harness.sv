@@ -333,10 +333,35 @@ module hg_cuckoo_harness
     end
   end
 
+  // the watched key copied by a move of another insertion
+  logic watch_moved_q;
+  logic watch_written;
+
+  always_comb begin
+    watch_written = 1'b0;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      if (way_wr_en != '0 && way_wr_data[entry].valid
+          && way_wr_data[entry].key == widen_key(watch_key_q)) begin
+        watch_written = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      watch_moved_q <= 1'b0;
+    end else if (watch_present_q && !command_watched_q && watch_written) begin
+      watch_moved_q <= 1'b1;
+    end
+  end
+
+  // the whole scenario: a present key moved, then looked up and found
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       cover (table_rsp_valid_o && table_rsp.status == HG_TBL_OK && command_op_q == HG_TBL_INSERT
              && command_writes_q >= 3'd4);
+      cover (table_rsp_valid_o && command_watched_q && command_present_q
+             && command_op_q == HG_TBL_LOOKUP && watch_moved_q);
     end
   end
 `endif

@@ -8,6 +8,8 @@ prove: mode prove
 prove: depth 8
 cover: mode cover
 cover: depth 12
+prove: timeout 3600
+cover: timeout 3600
 
 [engines]
 smtbmc bitwuzla

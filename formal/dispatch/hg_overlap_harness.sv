@@ -3,7 +3,14 @@ module hg_overlap_harness
 #(
     parameter int unsigned DISPATCH_ENTRIES = 8,
     // 0 keeps the schedule started once it has started
-    parameter bit          ALLOW_STOP       = 1'b1
+    parameter bit          ALLOW_STOP       = 1'b1,
+    // 1 narrows the environment of the cover run to one RC queue, 2 ns
+    // steps, a 1,024 ns cycle with two entries, frames in their slots, no
+    // scrubbing and a port that always takes, so that the deep witness is
+    // found quickly
+    parameter bit          NARROW           = 1'b0,
+    // 1 also starts time and the cycle count at zero, for the cover run only
+    parameter bit          ZERO_TIME        = 1'b0
 ) (
     input logic clk_i,
     // disable iff in the assertions samples the reset as a plain signal
@@ -258,6 +265,19 @@ module hg_overlap_harness
       end
     end
 
+    if (ZERO_TIME && !started_q) begin
+      assume (sync_ns_q == '0 && cont_ns_q == '0 && cycle_num_q == '0 && cycle_ns_q == '0);
+    end
+
+    if (NARROW) begin
+      assume (time_step_i && !scrub_valid_i && fetch_ready_i && event_ready_i);
+      assume (cycle_len_q == hg_cycle_ns_t'(1024) && length_q[active_q] == hg_entry_count_t'(2));
+      assume (!slot_rsp_valid_i || (slot_rsp_i.present && !slot_rsp_i.late));
+      for (int q = 0; q < HG_QUEUES; q++) begin
+        assume (q == int'(HG_TC_RC0) || !qhead_i[q].valid);
+      end
+    end
+
     // slot answers as the slot pipeline gives them
     assume (!slot_rsp_valid_i || asked_q);
     assume (!slot_rsp_i.late || slot_rsp_i.present);
@@ -293,13 +313,14 @@ module hg_overlap_harness
                 !tt_send || (u_dut.resolve && fetch.launch_cont_ns[31:0] == u_dut.pending_time))
 
 `ifdef FORMAL
-  // A resolution after a guarded commit, which p_entry_after_lower needs,
-  // is first reached at step 31, beyond the depth of the bounded task, so it
-  // is not covered here.
+  // a guarded commit, and the whole scenario: a guarded lower-class frame
+  // that ends on the wire by the entry resolved after it
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       cover (lower_commit && guard_closed);
       cover (tt_send);
+      cover (resolved && tracked_q);
+      cover (tt_send && tracked_q);
     end
   end
 `endif

@@ -1,17 +1,21 @@
 [tasks]
-bounded
+bmc
 invariants
 cover
 
 [options]
-# bounded, 16 cycles from reset: the slot initialization, an enqueue and an
-# entry that discards two late frames end by step 14
-bounded: mode bmc
-bounded: depth 16
+# Bounded, 16 cycles from reset: the slot initialization, an enqueue and an
+# entry that discards two late frames end by step 14. No induction was
+# found for the same reason as in hg_slots.sby.
+bmc: mode bmc
+bmc: depth 16
+bmc: timeout 3600
 invariants: mode bmc
 invariants: depth 16
+invariants: timeout 3600
 cover: mode cover
 cover: depth 16
+cover: timeout 3600
 
 [engines]
 smtbmc yices
@@ -20,7 +24,7 @@ smtbmc yices
 read_slang -D FORMAL -I rtl/include --top hg_slot_outcome_harness hg_pkg.sv hg_ram_1r1w.sv hg_slot_pipeline.sv hg_slot_service.sv hg_slot_outcome_harness.sv
 prep -top hg_slot_outcome_harness
 memory_map
-bounded: chformal -assert -remove n:u_service.* n:u_slots.*
+bmc: chformal -assert -remove n:u_service.* n:u_slots.*
 cover: chformal -assert -remove n:u_service.* n:u_slots.*
 
 [files]

@@ -1,17 +1,21 @@
 [tasks]
-bounded
+bmc
 cover
 
 [options]
-bounded: mode bmc
-# bounded proof, 18 cycles from reset: slot initialization, the watched
-# enqueue, and an entry that discards it as late and completes (step 16)
-bounded: depth 18
+# Bounded, 18 cycles from reset: slot initialization, the watched enqueue,
+# and an entry that discards it as late and completes (step 16). The slot
+# RAM holds frames of many cycles, so an induction would need its words
+# tied to the harness's record of admissions, which was not written.
+bmc: mode bmc
+bmc: depth 18
+bmc: timeout 3600
 cover: mode cover
 cover: depth 18
+cover: timeout 3600
 
 [engines]
-bounded: smtbmc yices
+bmc: smtbmc yices
 cover: smtbmc yices
 
 [script]

@@ -8,6 +8,8 @@ prove: mode prove
 prove: depth 12
 cover: mode cover
 cover: depth 24
+prove: timeout 3600
+cover: timeout 3600
 
 [engines]
 smtbmc yices
