@@ -14,7 +14,50 @@ SBY ?= sby
 
 all: lint elab test
 
-ci: lint elab test mutants
+# make ci runs its targets side by side in CI_JOBS job slots, which the test
+# runs, proof tasks and mutants share through the make jobserver
+CI_JOBS ?= $(shell nproc)
+CI_LOG := $(BUILD)/ci
+
+# proof tasks of make ci, each a make target that runs one task
+FORMAL_TARGETS ?= formal
+
+ci:
+	@rm -rf $(CI_LOG) && mkdir -p $(CI_LOG) && date +%s > $(CI_LOG)/start
+	@$(MAKE) --no-print-directory -k -j $(CI_JOBS) $(addprefix ci-,lint elab verify $(FORMAL_TARGETS) mutants); \
+	status=$$?; \
+	echo; printf '%-32s %-6s %8s\n' target result wall; \
+	for target in lint elab test coverage $(FORMAL_TARGETS) mutants; do \
+		set -- FAIL 0; [ -f $(CI_LOG)/$$target.status ] && set -- $$(cat $(CI_LOG)/$$target.status); \
+		printf '%-32s %-6s %5d:%02d\n' $$target $$1 $$(($$2 / 60)) $$(($$2 % 60)); \
+	done; \
+	total=$$(($$(date +%s) - $$(cat $(CI_LOG)/start))); \
+	printf '%-32s %-6s %5d:%02d\n' "make ci" $$([ $$status -eq 0 ] && echo PASS || echo FAIL) $$((total / 60)) $$((total % 60)); \
+	exit $$status
+
+# one target of make ci, its output kept in build/ci and shown when it ends
+ci-%:
+	@mkdir -p $(CI_LOG)
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory $* > $(CI_LOG)/$*.log 2>&1; status=$$?; \
+	echo "$$([ $$status -eq 0 ] && echo PASS || echo FAIL) $$(($$(date +%s) - start))" > $(CI_LOG)/$*.status; \
+	echo "==== $* $$(cut -d' ' -f1 $(CI_LOG)/$*.status), last lines of $(CI_LOG)/$*.log"; \
+	tail -n 30 $(CI_LOG)/$*.log; \
+	exit $$status
+
+# the test verdicts and the coverage figures of one instrumented run
+ci-verify:
+	@mkdir -p $(CI_LOG)
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory coverage COVERAGE_VERDICTS=$(CI_LOG)/verdicts > $(CI_LOG)/verify.log 2>&1; \
+	seconds=$$(($$(date +%s) - start)); \
+	for target in test coverage; do \
+		result=$$(grep -s "^$$target " $(CI_LOG)/verdicts | cut -d' ' -f2); \
+		echo "$${result:-FAIL} $$seconds" > $(CI_LOG)/$$target.status; \
+	done; \
+	echo "==== test and coverage, last lines of $(CI_LOG)/verify.log"; \
+	tail -n 60 $(CI_LOG)/verify.log; \
+	grep -q "^test PASS" $(CI_LOG)/verdicts && grep -q "^coverage PASS" $(CI_LOG)/verdicts
 
 # lint: Verilator -Wall and slang's default warnings on the shipped build,
 # warnings as errors; waivers sit in the RTL next to the line with a reason

@@ -15,6 +15,9 @@ TESTS := forwarding registers buffer_exhaustion throughput_random throughput_mix
 	tt_accuracy tt_guard tt_gap_drop tt_late_full_empty tt_window_wrap \
 	reconfig_target reconfig_corners reconfig_refusals
 
+# tests of a few CPU minutes each, started first when tests run side by side
+LONG_TESTS := sync_target sync_faulty sync_coldstart tt_accuracy reconfig_target
+
 # protocols that tshark must find in a test's egress captures
 forwarding_PROTOCOLS := eth vlan ieee8021ad ip ipv6 arp udp tcp icmp
 
@@ -51,16 +54,25 @@ TEST_TIMEOUT ?= 600
 TB_DEPENDS += $(filter %.sv,$(TEST_BUILD_FLAGS))
 
 # random initial state needs unique x values at compile time
-VERILATOR_TB_FLAGS := --binary --timing --assert -O2 --timescale 1ps/1fs --x-assign unique --x-initial unique \
+VERILATOR_TB_FLAGS := --main --exe --timing --assert -O2 --timescale 1ps/1fs --x-assign unique --x-initial unique \
 	--output-split 12000 --output-split-cfuncs 3000 --output-groups 64 -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
 	--top-module hg_tb_top -j $(TEST_JOBS)
 
 .PHONY: test test-top test-build test-cases $(addprefix test-,$(TESTS))
 
+# the C++ is compiled by a child make, which takes its jobs from the
+# jobserver of a parallel make or runs TEST_JOBS of them
+TEST_MAKE_JOBS = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j $(TEST_JOBS))
+
+# Verilator reads the sources by paths relative to the tree, so the C++ it
+# writes is the same in every copy of the tree and ccache finds it again
 $(TEST_BIN): $(TB_DEPENDS)
 	@mkdir -p $(TEST_BUILD)
-	verilator $(VERILATOR_TB_FLAGS) -Mdir $(TEST_BUILD)/obj -f $(TEST_FILELIST) -I$(HG_ROOT)/dv/tb \
-		$(TB_SOURCES) $(TEST_BUILD_FLAGS) > $(TEST_BUILD)/build.log 2>&1 || (tail -40 $(TEST_BUILD)/build.log; exit 1)
+	cd $(HG_ROOT) && HG_ROOT=. verilator $(VERILATOR_TB_FLAGS) -Mdir $(TEST_BUILD)/obj \
+		-f $(patsubst $(HG_ROOT)/%,%,$(TEST_FILELIST)) -Idv/tb $(patsubst $(HG_ROOT)/%,%,$(TB_SOURCES) $(TEST_BUILD_FLAGS)) \
+		> $(TEST_BUILD)/build.log 2>&1 || (tail -40 $(TEST_BUILD)/build.log; exit 1)
+	$(MAKE) --no-print-directory $(TEST_MAKE_JOBS) -C $(TEST_BUILD)/obj -f Vhg_tb_top.mk \
+		>> $(TEST_BUILD)/build.log 2>&1 || (tail -40 $(TEST_BUILD)/build.log; exit 1)
 
 $(TEST_BUILD)/cases/%.pcap: $(HG_ROOT)/dv/tests/cases/%.py
 	@mkdir -p $(TEST_BUILD)/cases
@@ -104,10 +116,15 @@ test-top: $(TEST_BIN) $(CASE_PCAPS)
 	test $$failed -eq 0
 
 # coverage: line, branch and cover point figures of the RTL from a second,
-# instrumented build, every top-level test and every unit testbench
+# instrumented build, every top-level test and every unit testbench; its test
+# verdicts are those of make test, with twice the run limit of each test
 COVERAGE_BUILD ?= $(HG_ROOT)/build/coverage
 COVERAGE_JOBS ?= 4
+COVERAGE_VERDICTS ?=
 
 .PHONY: coverage
 coverage:
-	python3 $(HG_ROOT)/scripts/coverage.py --build $(COVERAGE_BUILD) --jobs $(COVERAGE_JOBS) --tests "$(TESTS)"
+	python3 $(HG_ROOT)/scripts/coverage.py --build $(COVERAGE_BUILD) --jobs $(COVERAGE_JOBS) \
+		--tests "$(TESTS)" --long "$(LONG_TESTS)" --default-limit $(TEST_TIMEOUT) \
+		--limits "$(foreach name,$(sort $(TESTS) $(LONG_TESTS)),$(if $($(name)_TIMEOUT),$(name)=$($(name)_TIMEOUT)))" \
+		$(if $(COVERAGE_VERDICTS),--verdicts $(COVERAGE_VERDICTS))

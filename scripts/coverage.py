@@ -9,7 +9,10 @@ import os
 import re
 import subprocess
 import sys
+import threading
 from collections import defaultdict
+
+from jobslots import Slots
 
 ROOT = os.environ.get("HG_ROOT", os.path.abspath(os.path.join(os.path.dirname(__file__), "..")))
 BUILD_FLAGS = "--coverage-line --coverage-user " + os.path.join(ROOT, "dv/tb/hg_tb_cover.sv")
@@ -38,7 +41,8 @@ def run_test(args, name):
     # failing test still writes its coverage
     flags = f"+verilator+coverage+file+{name}.dat +verilator+error+limit+100000"
     # the testbench is never rebuilt here, as other runs are using it
-    limits = {"TEST_TIMEOUT": str(args.timeout), f"{name}_TIMEOUT": str(args.timeout)}
+    limit = str(args.timeout_factor * args.limits.get(name, args.default_limit))
+    limits = {"TEST_TIMEOUT": limit, f"{name}_TIMEOUT": limit}
     command = top_make(args, os.path.join(args.top, f"{name}.result"), TEST_RUN_FLAGS=flags, **limits)
     run(command[:4] + ["-o", os.path.join(args.top, "obj/Vhg_tb_top")] + command[4:])
     return test_verdict(args, name)
@@ -63,7 +67,7 @@ def run_unit(args, unit):
     build = os.path.join(args.build, f"unit_{unit}")
     os.makedirs(build, exist_ok=True)
     make = ["make", "--no-print-directory", "-C", folder, "-f", "Makefile", "-f",
-            os.path.join(ROOT, "scripts/coverage_unit.mk"), f"BUILD={build}", "JOBS=1", f"HG_ROOT={ROOT}"]
+            os.path.join(ROOT, "scripts/coverage_unit.mk"), f"BUILD={build}", f"HG_ROOT={ROOT}"] + args.unit_jobs
     listing = subprocess.run(make + ["coverage-configs"], capture_output=True, text=True)
     configs = listing.stdout.split()
     if listing.returncode or not configs:
@@ -261,35 +265,59 @@ def main():
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--tests", default="", help="top-level tests, separated by spaces")
     parser.add_argument("--units", default=None, help="unit testbenches, default every dv/unit folder")
-    parser.add_argument("--timeout", type=int, default=5400, help="seconds per top-level test")
+    parser.add_argument("--long", default="", help="tests started first, separated by spaces")
+    parser.add_argument("--limits", default="", help="name=seconds, the run limit of each test in make test")
+    parser.add_argument("--default-limit", type=int, default=600)
+    parser.add_argument("--timeout-factor", type=int, default=2, help="run limit here against make test")
     parser.add_argument("--minimum", type=float, default=90.0)
     parser.add_argument("--exclusions", default=os.path.join(ROOT, "dv/coverage_exclusions.tsv"))
     parser.add_argument("--plan", default=os.path.join(ROOT, "doc/test_plan.rst"))
+    parser.add_argument("--verdicts", help="file for the test and coverage verdicts")
     parser.add_argument("--report-only", action="store_true", help="merge and report the data already there")
     args = parser.parse_args()
     args.top = os.path.join(args.build, "top")
-    tests = args.tests.split()
+    args.limits = {name: int(value) for name, _, value in (item.partition("=") for item in args.limits.split())}
+    long_tests = args.long.split()
+    tests = long_tests + [name for name in args.tests.split() if name not in long_tests]
     units = args.units.split() if args.units is not None else sorted(
         os.path.basename(os.path.dirname(path)) for path in glob.glob(os.path.join(ROOT, "dv/unit/*/Makefile")))
     problems = []
 
-    # builds, then every test and unit testbench, longest first
+    # build, then every test and unit testbench in a job slot each, long
+    # tests first
     results = []
     if not args.report_only:
+        slots = Slots(args.jobs)
+        args.unit_jobs = [] if slots.fifo is not None else ["JOBS=1"]
         os.makedirs(args.top, exist_ok=True)
         print(f"building the coverage testbench in {args.top}", flush=True)
-        if run(top_make(args, "test-build", "test-cases"), os.path.join(args.build, "top_build.log")):
+        token = slots.acquire()
+        built = run(top_make(args, "test-build", "test-cases"), os.path.join(args.build, "top_build.log"))
+        slots.release(token)
+        if built:
             print(open(os.path.join(args.build, "top_build.log"), errors="replace").read()[-3000:])
+            write_verdicts(args, "FAIL", "FAIL")
             sys.exit("coverage: the top-level testbench does not build")
-        order = sorted(tests, key=lambda name: -previous_walltime(args, name))
-        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            jobs = [pool.submit(run_unit, args, unit) for unit in units]
-            jobs += [pool.submit(run_test, args, name) for name in order]
-            for job in concurrent.futures.as_completed(jobs):
-                outcome = job.result()
-                for name, verdict, _ in outcome if isinstance(outcome, list) else [outcome]:
-                    print(f"{verdict:5} {name}", flush=True)
-                results += outcome if isinstance(outcome, list) else [outcome]
+        rest = sorted(tests[len(long_tests):], key=lambda name: -previous_walltime(args, name))
+        order = [(run_test, name) for name in tests[:len(long_tests)]] + [(run_unit, unit) for unit in units] \
+            + [(run_test, name) for name in rest]
+        lock = threading.Lock()
+
+        def held(function, name, token):
+            try:
+                outcome = function(args, name)
+            finally:
+                slots.release(token)
+            outcome = outcome if isinstance(outcome, list) else [outcome]
+            with lock:
+                for result_name, verdict, _ in outcome:
+                    print(f"{verdict:5} {result_name}", flush=True)
+                results.extend(outcome)
+
+        with concurrent.futures.ThreadPoolExecutor(max_workers=len(order) or 1) as pool:
+            jobs = [pool.submit(held, function, name, slots.acquire()) for function, name in order]
+            for job in jobs:
+                job.result()
     else:
         if not tests:
             tests = sorted(os.path.basename(path)[:-4] for path in glob.glob(os.path.join(args.top, "*.dat")))
@@ -312,12 +340,34 @@ def main():
         elif verdict == "CRASH":
             problems.append(f"{name} ended without coverage data or with a non-zero exit, see its log")
 
+    # test verdicts counted as make test counts them
+    verdicts = []
+    passed = failures = 0
+    for name, verdict, _ in sorted(results):
+        if verdict == "PASS":
+            passed += 1
+        elif name in known:
+            verdicts.append(f"known failure: {name} ({known[name].partition(' ')[2]})")
+        else:
+            failures += 1
+            verdicts.append(f"failed: {name} ({verdict})")
+    verdicts.append(f"{len(results) - passed - failures} known failures not counted below")
+    verdicts.append(f"{passed} passed, {failures} failed")
+    if not results:
+        failures += 1
+        verdicts.append("no test ran")
+    test_status = "FAIL" if failures else "PASS"
+    with open(os.path.join(args.build, "verdicts.txt"), "w") as handle:
+        handle.write("\n".join(verdicts) + "\n")
+
     # merge and annotate
     files = [data for _, _, datas in results for data in datas]
     merged = os.path.join(args.build, "merged.dat")
     if not files:
+        write_verdicts(args, test_status, "FAIL")
         sys.exit("coverage: no coverage data")
     if run(["verilator_coverage", "--write", merged] + files, os.path.join(args.build, "merge.log")):
+        write_verdicts(args, test_status, "FAIL")
         sys.exit("coverage: verilator_coverage could not merge the data, see merge.log")
     run(["verilator_coverage", "--annotate", os.path.join(args.build, "annotated"), "--annotate-min", "1", merged],
         os.path.join(args.build, "annotate.log"))
@@ -431,6 +481,7 @@ def main():
     if missed_points:
         problems.append(f"{len(missed_points)} cover points missed")
 
+
     with open(os.path.join(args.build, "uncovered.txt"), "w") as handle:
         handle.write("\n".join(uncovered) + "\n")
     text = "\n".join(report + [""] + [f"FAIL: {problem}" for problem in problems]
@@ -440,7 +491,16 @@ def main():
     print(text, end="")
     print(f"uncovered lines per file in {os.path.join(args.build, 'uncovered.txt')}, "
           f"annotated sources in {os.path.join(args.build, 'annotated')}")
+    print("\ntests of this run:")
+    print("\n".join(verdicts))
+    write_verdicts(args, test_status, "FAIL" if problems else "PASS")
     sys.exit(1 if problems else 0)
+
+
+def write_verdicts(args, test, coverage):
+    if args.verdicts:
+        with open(args.verdicts, "w") as handle:
+            handle.write(f"test {test}\ncoverage {coverage}\n")
 
 
 if __name__ == "__main__":

@@ -1,7 +1,7 @@
 # read after a unit testbench's own Makefile: adds coverage to its Verilator
 # flags and names the configurations that `make coverage` runs one by one
 FLAGS += --coverage-line --coverage-user
-VERILATOR_FLAGS := $(subst -j 0,-j $(or $(JOBS),1),$(VERILATOR_FLAGS)) --coverage-line --coverage-user
+VERILATOR_FLAGS += --coverage-line --coverage-user
 
 .PHONY: coverage-configs
 coverage-configs:

@@ -3,6 +3,7 @@
 
 import argparse
 import csv
+import itertools
 import os
 import random
 import re
@@ -10,6 +11,12 @@ import subprocess
 import sys
 import tempfile
 import threading
+import time
+
+from jobslots import Slots
+
+# a run longer than this is a time-out, never a kill
+RUN_LIMIT = 3600
 
 FIELDS = ["id", "unit", "kind", "file", "line", "operator", "old", "new", "test", "waiver"]
 
@@ -114,8 +121,8 @@ def write_table(path, rows):
 
 
 def sync_tree(root, copy):
-    # the copy keeps its path and the times of unchanged files, so the C++
-    # that Verilator writes for unchanged modules is found again in ccache
+    # the copy keeps the times of unchanged files, so make rebuilds only what
+    # the mutant touches, and ccache finds the C++ of unchanged modules
     subprocess.run(["rsync", "-a", "--delete", "--exclude", "build/", "--exclude", ".git/",
                     root + "/", copy + "/"], check=True)
 
@@ -130,7 +137,49 @@ def locate(lines, row):
     return min(matches, key=lambda match: abs(match - number))
 
 
-def run_one(row, root, copy, log):
+def cache_environment(root, statistics):
+    # one cache for every tree; the trees sit under the base directory, so
+    # their paths never reach a cache key
+    return dict(os.environ, OBJCACHE="ccache", CCACHE_DIR=os.path.join(root, "build", "ccache"),
+                CCACHE_BASEDIR=root, CCACHE_NOHASHDIR="1", CCACHE_STATSLOG=statistics)
+
+
+def cache_counts(statistics):
+    hits = misses = 0
+    if os.path.exists(statistics):
+        for line in open(statistics):
+            if line.startswith("#"):
+                continue
+            if "cache_hit" in line:
+                hits += 1
+            elif "cache_miss" in line:
+                misses += 1
+    return hits, misses
+
+
+def run_make(copy, target, test, log, environment, timeout=None):
+    # outside a jobserver every build runs one compile at a time
+    jobs = [] if "--jobserver-auth" in environment.get("MAKEFLAGS", "") else ["TEST_JOBS=1", "JOBS=1"]
+    with open(log, "a") as output:
+        try:
+            return subprocess.run(["make", "--no-print-directory", "-C", copy, target, f"TEST={test}",
+                                   f"HG_ROOT={copy}"] + jobs, stdout=output, stderr=subprocess.STDOUT,
+                                  env=environment, timeout=timeout).returncode
+        except subprocess.TimeoutExpired:
+            return "timeout"
+
+
+def top_exit(copy, test):
+    # the exit status the test rule appends to the simulation log; 124 is a
+    # wall-clock time-out of the run
+    log = os.path.join(copy, "build", "test", f"{test}.log")
+    found = re.findall(r"^exit (\d+)$", open(log, errors="replace").read(), re.M) if os.path.exists(log) else []
+    return int(found[-1]) if found else None
+
+
+def run_one(row, root, copy, log, timing):
+    if os.path.exists(log):
+        os.unlink(log)
     sync_tree(root, copy)
     path = os.path.join(copy, row["file"])
     with open(path) as handle:
@@ -144,15 +193,22 @@ def run_one(row, root, copy, log):
         handle.writelines(lines)
     if row["test"] == "eqy":
         return prove_equivalent(row, root, copy, log)
-    environment = dict(os.environ, OBJCACHE="ccache", CCACHE_DIR=os.path.join(root, "build", "ccache"))
-    with open(log, "w") as output:
-        build = subprocess.run(["make", "-C", copy, "mutant-build", f"TEST={row['test']}",
-                                f"HG_ROOT={copy}"], stdout=output, stderr=subprocess.STDOUT, env=environment)
-        if build.returncode != 0:
-            return "no-build"
-        result = subprocess.run(["make", "-C", copy, "mutant-run", f"TEST={row['test']}",
-                                 f"HG_ROOT={copy}"], stdout=output, stderr=subprocess.STDOUT, env=environment)
-    return "killed" if result.returncode != 0 else "survived"
+    statistics = log[:-4] + ".ccache"
+    if os.path.exists(statistics):
+        os.unlink(statistics)
+    environment = cache_environment(root, statistics)
+    start = time.time()
+    build = run_make(copy, "mutant-build", row["test"], log, environment)
+    timing["build"] = time.time() - start
+    timing["cache"] = cache_counts(statistics)
+    if build != 0:
+        return "no-build"
+    start = time.time()
+    result = run_make(copy, "mutant-run", row["test"], log, environment, timeout=RUN_LIMIT)
+    timing["run"] = time.time() - start
+    if result == "timeout" or (not row["test"].startswith("unit-") and top_exit(copy, row["test"]) == 124):
+        return "time-out"
+    return "killed" if result != 0 else "survived"
 
 
 def design_files(tree):
@@ -178,22 +234,26 @@ def prove_equivalent(row, root, copy, log):
                          f"--top {module}\nprep -top {module}\n\n")
         handle.write("[strategy sby]\nuse sby\ndepth 2\nengine smtbmc yices\n")
     with open(log, "w") as output:
-        result = subprocess.run(["eqy", "-f", script, "-d", os.path.join(folder, "run"), "-j", "4"],
+        result = subprocess.run(["eqy", "-f", script, "-d", os.path.join(folder, "run"), "-j", "1"],
                                 stdout=output, stderr=subprocess.STDOUT,
                                 env=dict(os.environ, TMPDIR="/tmp"))
     return "equivalent" if result.returncode == 0 else "survived"
 
 
-def worker(index, queue, root, work, results):
-    copy = os.path.join(work, f"worker{index}")
-    while True:
-        try:
-            row = queue.pop(0)
-        except IndexError:
-            return
-        status = run_one(row, root, copy, os.path.join(work, row["id"] + ".log"))
-        results[row["id"]] = status
-        print(f"{row['id']} {row['unit']} {row['test']} {status}", flush=True)
+def warm(test, root, work, slots, failures):
+    # the unmutated bench of each test is built once first, so the mutants
+    # that follow find every unchanged file in ccache
+    token = slots.acquire()
+    try:
+        copy = os.path.join(work, "base")
+        log = os.path.join(work, f"base_{test}.log")
+        if os.path.exists(log):
+            os.unlink(log)
+        environment = cache_environment(root, log[:-4] + ".ccache")
+        if run_make(copy, "mutant-build", test, log, environment) != 0:
+            failures.append(test)
+    finally:
+        slots.release(token)
 
 
 def run(args):
@@ -205,22 +265,66 @@ def run(args):
         print("no mutants in table")
         return 1
     waived = {row["id"] for row in rows if row["waiver"]}
-    # rows that share a test run in one worker, so each worker builds few benches
-    queue = sorted(rows, key=lambda row: (row["test"], row["id"]))
-    results = {}
-    threads = [threading.Thread(target=worker, args=(index, queue, root, work, results))
-               for index in range(args.jobs)]
+    slots = Slots(args.jobs)
+    started = time.time()
+
+    benches = sorted({row["test"] if row["test"].startswith("unit-") else "top" for row in rows
+                      if row["test"] != "eqy"})
+    sync_tree(root, os.path.join(work, "base"))
+    broken = []
+    threads = [threading.Thread(target=warm, args=("forwarding" if bench == "top" else bench, root, work,
+                                                   slots, broken)) for bench in benches]
     for thread in threads:
         thread.start()
     for thread in threads:
         thread.join()
+    if broken:
+        print(f"the unmutated tree does not build for {' '.join(broken)}, see {work}/base_*.log")
+        return 1
+    print(f"unmutated benches built in {time.time() - started:.0f} s", flush=True)
+
+    # every row in a job slot of its own and a tree of its own, the longest
+    # runs first; a tree is kept for the next row, so only what the mutant
+    # touches is built again
+    queue = sorted(rows, key=lambda row: (row["test"] == "eqy", row["test"].startswith("unit-"),
+                                          row["test"], row["id"]))
+    trees = []
+    made = itertools.count()
+    lock = threading.Lock()
+    results = {}
+
+    def one(row, token):
+        with lock:
+            copy = trees.pop() if trees else os.path.join(work, f"tree{next(made)}")
+        timing = {}
+        try:
+            status = run_one(row, root, copy, os.path.join(work, row["id"] + ".log"), timing)
+        finally:
+            slots.release(token)
+        with lock:
+            trees.append(copy)
+            results[row["id"]] = status
+            hits, misses = timing.get("cache", (0, 0))
+            print(f"{row['id']} {row['unit']} {row['test']} {status}"
+                  + (f" (build {timing['build']:.0f} s, ccache {hits} hits {misses} misses"
+                     + (f", run {timing['run']:.0f} s)" if "run" in timing else ")") if "build" in timing else ""),
+                  flush=True)
+
+    workers = []
+    for row in queue:
+        thread = threading.Thread(target=one, args=(row, slots.acquire()))
+        thread.start()
+        workers.append(thread)
+    for thread in workers:
+        thread.join()
+
     settled = ("killed", "equivalent")
     failed = [m for m, s in sorted(results.items()) if s not in settled and m not in waived]
     killed = sum(1 for s in results.values() if s == "killed")
     equivalent = sum(1 for s in results.values() if s == "equivalent")
     print(f"mutants: {killed} killed and {equivalent} proved equivalent of {len(rows)}, "
           f"waived {len(waived)}, not settled: {' '.join(failed)}")
-    print(f"{killed + equivalent} passed, {len(failed)} failed")
+    print(f"{killed + equivalent} passed, {len(failed)} failed, {time.time() - started:.0f} s")
     return 1 if failed else 0
 
 
@@ -237,7 +341,7 @@ def main():
     draw_parser.add_argument("files", nargs="+")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--table", required=True)
-    run_parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 4))
+    run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)

@@ -18,7 +18,7 @@ TB := $(CURDIR)/hg_buffer_tb.sv
 TB_INCLUDES := $(wildcard $(CURDIR)/*.svh)
 
 # random initial state for every flop and RAM word
-FLAGS := --binary --timing --assert -O2 --x-assign unique --x-initial unique \
+FLAGS := --main --exe --timing --assert -O2 --x-assign unique --x-initial unique \
 	-Wno-fatal -Wno-lint -Wno-style --top-module hg_buffer_tb -j $(JOBS) \
 	+incdir+$(HG_ROOT)/rtl/include +incdir+$(CURDIR)
 
@@ -28,9 +28,17 @@ all: run
 
 build: $(BIN)
 
+# Verilator reads the sources by paths relative to the tree, so every copy of
+# the tree writes the same C++, and the C++ is compiled by a child make that
+# takes its jobs from the jobserver of a parallel make or runs JOBS of them
+relative = $(subst $(HG_ROOT)/,,$(1))
+MAKE_JOBS = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j $(JOBS))
+
 $(BIN): $(RTL) $(TB) $(TB_INCLUDES)
 	@mkdir -p $(BUILD)
-	verilator $(FLAGS) -Mdir $(BUILD)/obj $(RTL) $(TB) > $(BUILD)/build.log 2>&1 \
+	cd $(HG_ROOT) && verilator $(call relative,$(FLAGS)) -Mdir $(BUILD)/obj $(call relative,$(RTL) $(TB)) \
+		> $(BUILD)/build.log 2>&1 || (cat $(BUILD)/build.log; exit 1)
+	$(MAKE) --no-print-directory $(MAKE_JOBS) -C $(BUILD)/obj -f Vhg_buffer_tb.mk >> $(BUILD)/build.log 2>&1 \
 		|| (cat $(BUILD)/build.log; exit 1)
 
 # the summary line is repeated last so that it closes the output

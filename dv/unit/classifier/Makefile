@@ -12,7 +12,9 @@ RTL := $(HG_ROOT)/rtl/pkg/hg_pkg.sv \
 	$(HG_ROOT)/rtl/classifier/hg_classifier.sv
 TB := $(CURDIR)/tb_classifier.sv
 
-VERILATOR_FLAGS := --binary --timing --assert -O2 -j 0 --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
+JOBS ?= $(shell nproc)
+
+VERILATOR_FLAGS := --main --exe --timing --assert -O2 -j $(JOBS) --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
 	-I$(HG_ROOT)/rtl/include
 
 HARNESS := $(HG_ROOT)/rtl/pkg/hg_pkg.sv \
@@ -45,15 +47,27 @@ $(CONFIGS): %: $(BUILD)/%/Vtb
 	@cd $(BUILD) && $(BUILD)/$*/Vtb +verilator+seed+$(SEED) > $*.log 2>&1; \
 		grep -E '^(FAIL|fill:|lookups|%Error|[0-9]+ passed)' $*.log | head -40 | sed 's/^/$*: /'
 
+# Verilator reads the sources by paths relative to the tree, so every copy of
+# the tree writes the same C++, and the C++ is compiled by a child make that
+# takes its jobs from the jobserver of a parallel make or runs JOBS of them
+relative = $(subst $(HG_ROOT)/,,$(1))
+MAKE_JOBS = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j $(JOBS))
+
 $(BUILD)/%/Vtb: $(RTL) $(TB)
 	@mkdir -p $(BUILD)/$*
-	verilator $(VERILATOR_FLAGS) --top-module tb_classifier $($*_PARAMS) -GSEED=$(SEED) -Mdir $(BUILD)/$* \
-		-o Vtb $(RTL) $(TB) > $(BUILD)/$*/build.log 2>&1 || (tail -30 $(BUILD)/$*/build.log; exit 1)
+	cd $(HG_ROOT) && verilator $(call relative,$(VERILATOR_FLAGS)) --top-module tb_classifier $($*_PARAMS) -GSEED=$(SEED) \
+		-Mdir $(BUILD)/$* --prefix Vtb -o Vtb $(call relative,$(RTL) $(TB)) > $(BUILD)/$*/build.log 2>&1 \
+		|| (tail -30 $(BUILD)/$*/build.log; exit 1)
+	$(MAKE) --no-print-directory $(MAKE_JOBS) -C $(BUILD)/$* -f Vtb.mk >> $(BUILD)/$*/build.log 2>&1 \
+		|| (tail -30 $(BUILD)/$*/build.log; exit 1)
 
 $(BUILD)/harness/Vtb: $(HARNESS)
 	@mkdir -p $(BUILD)/harness
-	verilator $(VERILATOR_FLAGS) --top-module tb_cuckoo_harness -GSEED=$(SEED) -Mdir $(BUILD)/harness \
-		-o Vtb $(HARNESS) > $(BUILD)/harness/build.log 2>&1 || (tail -30 $(BUILD)/harness/build.log; exit 1)
+	cd $(HG_ROOT) && verilator $(call relative,$(VERILATOR_FLAGS)) --top-module tb_cuckoo_harness -GSEED=$(SEED) \
+		-Mdir $(BUILD)/harness --prefix Vtb -o Vtb $(call relative,$(HARNESS)) > $(BUILD)/harness/build.log 2>&1 \
+		|| (tail -30 $(BUILD)/harness/build.log; exit 1)
+	$(MAKE) --no-print-directory $(MAKE_JOBS) -C $(BUILD)/harness -f Vtb.mk >> $(BUILD)/harness/build.log 2>&1 \
+		|| (tail -30 $(BUILD)/harness/build.log; exit 1)
 
 lint:
 	verilator --lint-only -Wall -I$(HG_ROOT)/rtl/include --top-module hg_classifier $(RTL) \

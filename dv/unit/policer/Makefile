@@ -13,7 +13,7 @@ TB := $(CURDIR)/hg_policer_tb.sv
 TB_INCLUDES := $(wildcard $(CURDIR)/*.svh)
 
 # random initial state for every flop and RAM word
-FLAGS := --binary --timing --assert -O2 --x-assign unique --x-initial unique \
+FLAGS := --main --exe --timing --assert -O2 --x-assign unique --x-initial unique \
 	-Wno-fatal -Wno-lint -Wno-style --top-module hg_policer_tb -j $(JOBS) \
 	+incdir+$(HG_ROOT)/rtl/include +incdir+$(CURDIR)
 
@@ -49,9 +49,17 @@ $(CONFIGS): %: $(BUILD)/%/Vhg_policer_tb
 		grep -E '^(PASS|FAIL|\[|%Error|[0-9]+ passed)' $*.log | grep -v '^\[[0-9]*\] [a-z_0-9]*$$' \
 		| head -60 | sed 's/^/$*: /'
 
+# Verilator reads the sources by paths relative to the tree, so every copy of
+# the tree writes the same C++, and the C++ is compiled by a child make that
+# takes its jobs from the jobserver of a parallel make or runs JOBS of them
+relative = $(subst $(HG_ROOT)/,,$(1))
+MAKE_JOBS = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j $(JOBS))
+
 $(BUILD)/%/Vhg_policer_tb: $(RTL) $(TB) $(TB_INCLUDES)
 	@mkdir -p $(BUILD)/$*
-	verilator $(FLAGS) $($*_PARAMS) -Mdir $(BUILD)/$* $(RTL) $(TB) > $(BUILD)/$*/build.log 2>&1 \
+	cd $(HG_ROOT) && verilator $(call relative,$(FLAGS)) $($*_PARAMS) -Mdir $(BUILD)/$* $(call relative,$(RTL) $(TB)) \
+		> $(BUILD)/$*/build.log 2>&1 || (tail -30 $(BUILD)/$*/build.log; exit 1)
+	$(MAKE) --no-print-directory $(MAKE_JOBS) -C $(BUILD)/$* -f Vhg_policer_tb.mk >> $(BUILD)/$*/build.log 2>&1 \
 		|| (tail -30 $(BUILD)/$*/build.log; exit 1)
 
 clean:

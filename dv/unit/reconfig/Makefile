@@ -14,7 +14,7 @@ RTL := $(filter %/rtl/pkg/hg_pkg.sv %/rtl/common/hg_ram_1r1w.sv %/hg_event_fifo.
 # the two sources of bank writes in the management block
 BANK_RTL := $(filter %/rtl/pkg/hg_pkg.sv %/hg_table_cmd.sv %/hg_regs_config.sv,$(DESIGN_FILES))
 
-FLAGS := --binary --timing --assert -O2 --x-assign unique --x-initial unique \
+FLAGS := --main --exe --timing --assert -O2 --x-assign unique --x-initial unique \
 	-Wno-fatal -Wno-lint -Wno-style -j $(JOBS) +incdir+$(HG_ROOT)/rtl/include
 
 # small tables, the production size with its full stream sweep, and the bank
@@ -51,11 +51,19 @@ $(CONFIGS): %: $(BUILD)/%/Vtb
 		> $*.log 2>&1; \
 		grep -E '^(FAIL|%Error|[0-9]+ passed)' $*.log | head -40 | sed 's/^/$*: /'
 
+# Verilator reads the sources by paths relative to the tree, so every copy of
+# the tree writes the same C++, and the C++ is compiled by a child make that
+# takes its jobs from the jobserver of a parallel make or runs JOBS of them
+relative = $(subst $(HG_ROOT)/,,$(1))
+MAKE_JOBS = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j $(JOBS))
+
 .SECONDEXPANSION:
 $(BUILD)/%/Vtb: $$($$*_SOURCES)
 	@mkdir -p $(BUILD)/$*
-	verilator $(FLAGS) $($*_PARAMS) -GSEED=$(SEED) -Mdir $(BUILD)/$* -o Vtb $($*_SOURCES) \
-		> $(BUILD)/$*/build.log 2>&1 || (tail -30 $(BUILD)/$*/build.log; exit 1)
+	cd $(HG_ROOT) && verilator $(call relative,$(FLAGS)) $($*_PARAMS) -GSEED=$(SEED) -Mdir $(BUILD)/$* --prefix Vtb -o Vtb \
+		$(call relative,$($*_SOURCES)) > $(BUILD)/$*/build.log 2>&1 || (tail -30 $(BUILD)/$*/build.log; exit 1)
+	$(MAKE) --no-print-directory $(MAKE_JOBS) -C $(BUILD)/$* -f Vtb.mk >> $(BUILD)/$*/build.log 2>&1 \
+		|| (tail -30 $(BUILD)/$*/build.log; exit 1)
 
 clean:
 	rm -rf $(BUILD)
