@@ -96,8 +96,10 @@ formal:
 	$(SBY) -f formal/dispatch/hg_slot_outcome.sby -d $(BUILD)/formal/dispatch_outcome_cover cover
 	$(SBY) -f formal/dispatch/hg_overlap.sby -d $(BUILD)/formal/dispatch_overlap_invariants invariants
 
+MUTANT_TABLE ?= dv/mutants/mutants.tsv
+
 mutants:
-	python3 scripts/mutants.py run --table dv/mutants/mutants.tsv
+	python3 scripts/mutants.py run --table $(MUTANT_TABLE) --jobs $(CI_JOBS)
 
 # mutant hooks, run inside a copy of the tree: TEST is a top-level test name
 # or unit-<name> for a unit testbench under dv/unit/<name>

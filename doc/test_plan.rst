@@ -256,14 +256,37 @@ the test expected to catch it. ``make mutants`` applies each fault to a copy of
 the tree and runs that test. A mutant that the test does not catch needs a new
 test or a proof that it is equivalent.
 
+The rows of one testbench are built together into a single copy of the tree.
+There each mutated line stands next to its original, and the run argument
+``+MUTANT=<n>`` selects row ``M<n>`` (the constant, the parenthesized
+expression or the whole statement that the fault changes is chosen at run
+time). Every row is still run alone against its own test. A row whose line
+cannot be written this way, or whose testbench does not build so, is built
+in a copy of its own. A build error or a run past the wall-clock limit
+counts as a survivor, never as a kill.
+
+A row whose test is ``eqy`` is proved equal to the original module by eqy.
+A row whose test is ``miter`` is proved equal at the module's outputs by
+SymbiYosys on a miter of the two modules, both reset in the first step.
+Without a ``dv/mutants/<id>.miter`` file the proof is by PDR. With one, the
+miter also compares every register except those the file lists as
+``differs``, adds the file's properties over them, and is proved by
+k-induction.
+
 Coverage
 --------
 
 ``make coverage`` builds the top-level testbench a second time with
 Verilator's line, branch and user coverage and runs every top-level test
 with it. The unit testbenches are built the same way and each of their
-configurations is run. Four runs go at a time, and ``verilator_coverage``
-merges their data.
+configurations is run. The runs share the job slots of make (four when make
+runs alone), the tests of ``LONG_TESTS`` first, and ``verilator_coverage``
+merges their data. Each test may run twice as long as its limit in
+``make test``.
+
+In ``make ci`` this run also gives the test verdicts. They are counted as
+``make test`` counts them, with ``dv/known_failures.txt``, and a failure,
+crash or time-out fails the test target.
 Only files under ``rtl/`` are counted. A line is covered when a statement
 block or ``case`` item that contains it has run. Both arms of every ``if``
 and every conditional operator are branches, each counted once. The target

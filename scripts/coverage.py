@@ -10,6 +10,7 @@ import re
 import subprocess
 import sys
 import threading
+import time
 from collections import defaultdict
 
 from jobslots import Slots
@@ -292,8 +293,10 @@ def main():
         os.makedirs(args.top, exist_ok=True)
         print(f"building the coverage testbench in {args.top}", flush=True)
         token = slots.acquire()
+        start = time.time()
         built = run(top_make(args, "test-build", "test-cases"), os.path.join(args.build, "top_build.log"))
         slots.release(token)
+        print(f"built in {time.time() - start:.0f} s", flush=True)
         if built:
             print(open(os.path.join(args.build, "top_build.log"), errors="replace").read()[-3000:])
             write_verdicts(args, "FAIL", "FAIL")
@@ -304,6 +307,7 @@ def main():
         lock = threading.Lock()
 
         def held(function, name, token):
+            start = time.time()
             try:
                 outcome = function(args, name)
             finally:
@@ -311,7 +315,7 @@ def main():
             outcome = outcome if isinstance(outcome, list) else [outcome]
             with lock:
                 for result_name, verdict, _ in outcome:
-                    print(f"{verdict:5} {result_name}", flush=True)
+                    print(f"{verdict:5} {result_name} ({time.time() - start:.0f} s)", flush=True)
                 results.extend(outcome)
 
         with concurrent.futures.ThreadPoolExecutor(max_workers=len(order) or 1) as pool:

@@ -4,6 +4,7 @@
 import argparse
 import csv
 import itertools
+import json
 import os
 import random
 import re
@@ -157,13 +158,13 @@ def cache_counts(statistics):
     return hits, misses
 
 
-def run_make(copy, target, test, log, environment, timeout=None):
+def run_make(copy, target, test, log, environment, timeout=None, extra=()):
     # outside a jobserver every build runs one compile at a time
     jobs = [] if "--jobserver-auth" in environment.get("MAKEFLAGS", "") else ["TEST_JOBS=1", "JOBS=1"]
     with open(log, "a") as output:
         try:
             return subprocess.run(["make", "--no-print-directory", "-C", copy, target, f"TEST={test}",
-                                   f"HG_ROOT={copy}"] + jobs, stdout=output, stderr=subprocess.STDOUT,
+                                   f"HG_ROOT={copy}"] + jobs + list(extra), stdout=output, stderr=subprocess.STDOUT,
                                   env=environment, timeout=timeout).returncode
         except subprocess.TimeoutExpired:
             return "timeout"
@@ -193,6 +194,8 @@ def run_one(row, root, copy, log, timing):
         handle.writelines(lines)
     if row["test"] == "eqy":
         return prove_equivalent(row, root, copy, log)
+    if row["test"] == "miter":
+        return prove_miter(row, root, copy, log)
     statistics = log[:-4] + ".ccache"
     if os.path.exists(statistics):
         os.unlink(statistics)
@@ -240,20 +243,281 @@ def prove_equivalent(row, root, copy, log):
     return "equivalent" if result.returncode == 0 else "survived"
 
 
-def warm(test, root, work, slots, failures):
-    # the unmutated bench of each test is built once first, so the mutants
-    # that follow find every unchanged file in ccache
-    token = slots.acquire()
-    try:
-        copy = os.path.join(work, "base")
-        log = os.path.join(work, f"base_{test}.log")
-        if os.path.exists(log):
-            os.unlink(log)
-        environment = cache_environment(root, log[:-4] + ".ccache")
-        if run_make(copy, "mutant-build", test, log, environment) != 0:
-            failures.append(test)
-    finally:
-        slots.release(token)
+def read_module(tree, module, name):
+    # one module with its submodules flattened, renamed for the miter
+    # undefined values are taken as zero in both copies, so they compare equal
+    return (f"read_slang -DSYNTHESIS -I{tree}/rtl/include {design_files(tree)} --top {module}\n"
+            f"hierarchy -top {module}\nproc\nflatten\nsetundef -zero -undriven\nrename {module} {name}\n"
+            f"hierarchy -top {name}\n")
+
+
+def port_wire(side, name):
+    return f"{side}_" + re.sub(r"\W", "_", name)
+
+
+def miter_harness(ports, compared, differing, helpers):
+    # both copies see the same inputs and a reset in the first step, and
+    # every output is compared; with helper properties, the registers are
+    # brought out as outputs and compared too, except the ones the row
+    # names as differing, so that k-induction needs no deeper proof
+    inputs = [(name, port) for name, port in ports.items() if port["direction"] == "input"]
+    outputs = [(name, port) for name, port in ports.items() if port["direction"] == "output"]
+    lines = ["module hg_miter ("]
+    lines.append(",\n".join(f"    input [{len(port['bits']) - 1}:0] {name}" for name, port in inputs))
+    lines.append(");")
+    lines.append("  reg started = 1'b0;")
+    lines.append("  always @(posedge clk_i) started <= 1'b1;")
+    for side in ("gold", "gate"):
+        connections = []
+        for name, port in outputs:
+            lines.append(f"  wire [{len(port['bits']) - 1}:0] {port_wire(side, name)};")
+            escaped = name if re.fullmatch(r"\w+", name) else f"\\{name} "
+            connections.append(f".{escaped}({port_wire(side, name)})")
+        for name, _ in inputs:
+            connections.append(f".{name}({name} & started)" if re.fullmatch(r"rst\w*_ni?", name) else f".{name}({name})")
+        lines.append(f"  hg_miter_{side} {side} (" + ", ".join(connections) + ");")
+    lines.append("  always @* begin")
+    for name, _ in outputs:
+        if name in compared or (helpers and name not in differing):
+            lines.append(f"    assert ({port_wire('gold', name)} == {port_wire('gate', name)});")
+    for helper in helpers:
+        lines.append(f"    assert ({helper});")
+    lines.append("  end")
+    lines.append("endmodule")
+    return "\n".join(lines) + "\n"
+
+
+def prove_miter(row, root, copy, log):
+    # the mutated module against the original at its outputs, by an
+    # unbounded proof on a miter: PDR, or k-induction when the row gives
+    # helper properties in dv/mutants/<id>.miter
+    module = os.path.splitext(os.path.basename(row["file"]))[0]
+    folder = os.path.join(os.path.dirname(log), row["id"] + "_miter")
+    os.makedirs(folder, exist_ok=True)
+    helper_file = os.path.join(root, "dv", "mutants", row["id"] + ".miter")
+    helpers = []
+    differing = []
+    if os.path.exists(helper_file):
+        for line in open(helper_file):
+            if line.startswith("differs "):
+                differing += line.split()[1:]
+            elif line.strip() and not line.startswith("#"):
+                helpers.append(line.strip())
+    exposed = "expose -dff\n" if helpers else ""
+    plain = os.path.join(folder, "ports.json")
+    full = os.path.join(folder, "exposed.json")
+    with open(log, "w") as output:
+        if subprocess.run(["yosys", "-q", "-p", read_module(root, module, "hg_miter_gold")
+                           + f"write_json {plain}\n{exposed}write_json {full}"], stdout=output,
+                          stderr=subprocess.STDOUT, env=dict(os.environ, TMPDIR="/tmp")).returncode:
+            return "no-build"
+    compared = [name for name, port in json.load(open(plain))["modules"]["hg_miter_gold"]["ports"].items()
+                if port["direction"] == "output"]
+    ports = json.load(open(full))["modules"]["hg_miter_gold"]["ports"]
+    with open(os.path.join(folder, "hg_miter.v"), "w") as handle:
+        handle.write(miter_harness(ports, compared, differing, helpers))
+    engine = "mode prove\ndepth 2\n\n[engines]\nsmtbmc yices\n" if helpers else "mode prove\n\n[engines]\nabc pdr\n"
+    with open(os.path.join(folder, "miter.sby"), "w") as handle:
+        handle.write(f"[options]\n{engine}\n[script]\n")
+        handle.write(read_module(root, module, "hg_miter_gold") + exposed + "design -stash gold\n")
+        handle.write(read_module(copy, module, "hg_miter_gate") + exposed + "design -stash gate\n")
+        handle.write("design -copy-from gold -as hg_miter_gold hg_miter_gold\n")
+        handle.write("design -copy-from gate -as hg_miter_gate hg_miter_gate\n")
+        handle.write(f"read_verilog -formal {os.path.join(folder, 'hg_miter.v')}\nprep -top hg_miter\n")
+    with open(log, "a") as output:
+        try:
+            result = subprocess.run(["sby", "-f", os.path.join(folder, "miter.sby"), "-d",
+                                     os.path.join(folder, "run")], stdout=output, stderr=subprocess.STDOUT,
+                                    env=dict(os.environ, TMPDIR="/tmp"), timeout=RUN_LIMIT)
+        except subprocess.TimeoutExpired:
+            return "time-out"
+    return "equivalent" if result.returncode == 0 else "survived"
+
+
+# Rows of a bench are built together into one switched copy of the tree: each
+# mutated line is kept next to its original behind a test of the mutant number
+# given with +MUTANT=<n>, so a bench is built once and not once per row. A
+# row whose line cannot be switched, or whose bench does not build switched,
+# is built on its own.
+SWITCH_PACKAGE = """
+package hg_mutant_pkg;
+  function automatic int unsigned chosen();
+    int unsigned value = 0;
+    void'($value$plusargs("MUTANT=%d", value));
+    return value;
+  endfunction
+  int unsigned active = chosen();
+endpackage
+"""
+
+LITERAL = re.compile(r"\d*'[bdh][0-9a-fA-F_]+")
+
+
+def changed_span(old, new):
+    prefix = 0
+    while prefix < min(len(old), len(new)) and old[prefix] == new[prefix]:
+        prefix += 1
+    suffix = 0
+    while suffix < min(len(old), len(new)) - prefix and old[-1 - suffix] == new[-1 - suffix]:
+        suffix += 1
+    return prefix, len(old) - suffix, len(new) - suffix
+
+
+def enclosing_group(text, first, last):
+    # the innermost parenthesized expression around text[first:last], never
+    # the arguments of a call
+    opened = []
+    for index, char in enumerate(text):
+        if char == "(":
+            opened.append(index)
+        elif char == ")" and opened:
+            start = opened.pop()
+            if start <= first and index >= last:
+                before = text[:start].rstrip()
+                inner = text[start + 1:index]
+                level = 0
+                comma = False
+                for inner_char in inner:
+                    level += inner_char in "([{"
+                    level -= inner_char in ")]}"
+                    comma = comma or (inner_char == "," and level == 0)
+                word = re.search(r"(\w+)$", before)
+                if not comma and (not word or word.group(1) in ("if", "case", "assign", "return")):
+                    return start, index + 1
+    return None
+
+
+def top_level(text, tokens):
+    level = 0
+    for index, char in enumerate(text):
+        level += char in "([{"
+        level -= char in ")]}"
+        if level == 0 and any(text.startswith(token, index) for token in tokens):
+            return True
+    return False
+
+
+def switch_line(row, number, before=""):
+    old = row["old"]
+    new = row["new"]
+    guard = f"(hg_mutant_pkg::active == 32'd{number})"
+    first, old_last, new_last = changed_span(old, new)
+
+    # a continuation line that turns the last && of a chain of && into ||:
+    # A && (guard ? 1 : Y) || (guard && Y) is A && Y or A || Y
+    operand = old[3:-1].strip()
+    if old.startswith("&& ") and new == "|| " + old[3:] and old.endswith(";") and before \
+            and not top_level(before, ("||", "?", ";")):
+        return f"&& ({guard} ? 1'b1 : {operand}) || ({guard} && {operand});"
+
+    # a constant: the constant alone
+    for match in LITERAL.finditer(old):
+        if match.start() <= first < match.end() and match.end() >= old_last:
+            replaced = LITERAL.match(new, match.start())
+            if replaced and new[replaced.end():] == old[match.end():]:
+                return old[:match.start()] + f"({guard} ? {replaced.group(0)} : {match.group(0)})" \
+                    + old[match.end():]
+
+    # an operator inside parentheses: the parenthesized expression
+    group = enclosing_group(old, first, old_last)
+    if group:
+        start, end = group
+        grown = len(new) - len(old)
+        if new[:start] == old[:start] and new[end + grown:] == old[end:]:
+            return old[:start] + f"({guard} ? {new[start:end + grown]} : {old[start:end]})" + old[end:]
+
+    # a whole continuous assignment or procedural statement
+    assign = re.match(r"assign\s+([^=]+?)\s*=(?!=)\s*(.*);$", old)
+    assign_new = re.match(r"assign\s+([^=]+?)\s*=(?!=)\s*(.*);$", new)
+    if assign and assign_new and assign.group(1) == assign_new.group(1):
+        return f"assign {assign.group(1)} = {guard} ? ({assign_new.group(2)}) : ({assign.group(2)});"
+    keywords = re.compile(r"\b(if|else|case|begin|end|for|assign)\b")
+    statement = re.compile(r"^[A-Za-z_][\w.\[\]: +\-']*\s*(<=|=)(?!=).*;$")
+    if statement.match(old) and statement.match(new) and not keywords.search(old) and not keywords.search(new):
+        return f"begin if {guard} {new} else {old} end"
+    return None
+
+
+def statement_before(lines, number):
+    # the expression of the statement that the line continues, from its
+    # assignment on
+    text = ""
+    for index in range(number - 2, max(-1, number - 12), -1):
+        code = lines[index].split("//")[0]
+        text = code.strip() + " " + text
+        found = re.search(r"(?<![=!<>])=(?!=)", code)
+        if found:
+            return text[text.index(code.strip()) + found.start() - (len(code) - len(code.lstrip())) + 1:]
+        if code.strip().endswith(";") or re.search(r"\b(begin|end)\b", code):
+            return ""
+    return ""
+
+
+def bench_of(row):
+    return row["test"] if row["test"].startswith("unit-") else "top"
+
+
+def prepare_switched(rows, root, work):
+    # the switched copy and, per row id, the bench it is in
+    copy = os.path.join(work, "switched")
+    sync_tree(root, copy)
+    with open(os.path.join(copy, "rtl", "pkg", "hg_pkg.sv"), "a") as handle:
+        handle.write(SWITCH_PACKAGE)
+    switched = {}
+    used = set()
+    for row in rows:
+        path = os.path.join(copy, row["file"])
+        with open(path) as handle:
+            lines = handle.readlines()
+        number = locate(lines, row)
+        if number == 0 or (row["file"], number) in used:
+            continue
+        text = switch_line(row, int(row["id"][1:]), statement_before(lines, number))
+        if text is None:
+            continue
+        indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+        lines[number - 1] = indent + text + "\n"
+        with open(path, "w") as handle:
+            handle.writelines(lines)
+        used.add((row["file"], number))
+        switched[row["id"]] = bench_of(row)
+    return copy, switched
+
+
+def build_switched(bench, root, copy, work):
+    log = os.path.join(work, f"switched_{bench}.log")
+    if os.path.exists(log):
+        os.unlink(log)
+    return run_make(copy, "mutant-build", "forwarding" if bench == "top" else bench, log,
+                    cache_environment(root, log[:-4] + ".ccache")) == 0
+
+
+def run_switched(row, root, copy, work, log):
+    # one row on the switched bench: a top-level test in a folder of its own
+    # that shares the bench, a unit testbench in the bench's own folder
+    if os.path.exists(log):
+        os.unlink(log)
+    environment = dict(os.environ)
+    flags = f"+MUTANT={int(row['id'][1:])}"
+    if row["test"].startswith("unit-"):
+        result = run_make(copy, "mutant-run", row["test"], log, environment, timeout=RUN_LIMIT,
+                          extra=[f"RUN_FLAGS={flags}"])
+        return "time-out" if result == "timeout" else "killed" if result != 0 else "survived"
+    folder = os.path.join(work, "runs", row["id"])
+    shared = os.path.join(copy, "build", "test")
+    os.makedirs(folder, exist_ok=True)
+    for name in ("obj", "cases"):
+        link = os.path.join(folder, name)
+        if not os.path.islink(link):
+            os.symlink(os.path.join(shared, name), link)
+    result = run_make(copy, "mutant-run", row["test"], log, environment, timeout=RUN_LIMIT,
+                      extra=[f"TEST_BUILD={folder}", f"TEST_RUN_FLAGS={flags}"])
+    log_file = os.path.join(folder, f"{row['test']}.log")
+    found = re.findall(r"^exit (\d+)$", open(log_file, errors="replace").read(), re.M) \
+        if os.path.exists(log_file) else []
+    if result == "timeout" or (found and found[-1] == "124"):
+        return "time-out"
+    return "killed" if result != 0 else "survived"
 
 
 def run(args):
@@ -268,58 +532,110 @@ def run(args):
     slots = Slots(args.jobs)
     started = time.time()
 
-    benches = sorted({row["test"] if row["test"].startswith("unit-") else "top" for row in rows
-                      if row["test"] != "eqy"})
-    sync_tree(root, os.path.join(work, "base"))
-    broken = []
-    threads = [threading.Thread(target=warm, args=("forwarding" if bench == "top" else bench, root, work,
-                                                   slots, broken)) for bench in benches]
-    for thread in threads:
-        thread.start()
-    for thread in threads:
-        thread.join()
-    if broken:
-        print(f"the unmutated tree does not build for {' '.join(broken)}, see {work}/base_*.log")
-        return 1
-    print(f"unmutated benches built in {time.time() - started:.0f} s", flush=True)
-
-    # every row in a job slot of its own and a tree of its own, the longest
-    # runs first; a tree is kept for the next row, so only what the mutant
-    # touches is built again
-    queue = sorted(rows, key=lambda row: (row["test"] == "eqy", row["test"].startswith("unit-"),
-                                          row["test"], row["id"]))
+    # Jobs take a slot each, in this order: the switched benches and the rows
+    # built on their own (each in a tree of its own, kept for the next such
+    # row), then the rows of each switched unit testbench one after another
+    # in the bench's folder, then every top-level row on the switched bench.
+    # A row whose switched bench does not build is built on its own.
+    simulated = [row for row in rows if row["test"] not in ("eqy", "miter")]
+    copy, switched = prepare_switched(simulated, root, work)
+    print(f"{len(switched)} of {len(simulated)} simulated rows go on switched benches", flush=True)
+    lock = threading.Condition()
+    ready = []
+    outstanding = [0]
     trees = []
     made = itertools.count()
-    lock = threading.Lock()
     results = {}
 
-    def one(row, token):
+    def push(rank, kind, payload):
         with lock:
-            copy = trees.pop() if trees else os.path.join(work, f"tree{next(made)}")
-        timing = {}
-        try:
-            status = run_one(row, root, copy, os.path.join(work, row["id"] + ".log"), timing)
-        finally:
-            slots.release(token)
+            ready.append((rank, next(made), kind, payload))
+            ready.sort(key=lambda item: item[:2])
+            outstanding[0] += 1
+            lock.notify()
+
+    def report(row, status, timing):
         with lock:
-            trees.append(copy)
             results[row["id"]] = status
             hits, misses = timing.get("cache", (0, 0))
+            detail = []
+            if "build" in timing:
+                detail.append(f"build {timing['build']:.0f} s, ccache {hits} hits {misses} misses")
+            if "run" in timing:
+                detail.append(f"run {timing['run']:.0f} s")
+            if row["id"] in switched:
+                detail.append("switched bench")
             print(f"{row['id']} {row['unit']} {row['test']} {status}"
-                  + (f" (build {timing['build']:.0f} s, ccache {hits} hits {misses} misses"
-                     + (f", run {timing['run']:.0f} s)" if "run" in timing else ")") if "build" in timing else ""),
-                  flush=True)
+                  + (f" ({', '.join(detail)})" if detail else ""), flush=True)
+
+    def alone(row):
+        timing = {}
+        with lock:
+            tree = trees.pop() if trees else os.path.join(work, f"tree{next(made)}")
+        try:
+            status = run_one(row, root, tree, os.path.join(work, row["id"] + ".log"), timing)
+        finally:
+            with lock:
+                trees.append(tree)
+        report(row, status, timing)
+
+    def on_bench(rows_here):
+        for row in rows_here:
+            start = time.time()
+            status = run_switched(row, root, copy, work, os.path.join(work, row["id"] + ".log"))
+            report(row, status, {"run": time.time() - start})
+
+    def build(bench):
+        start = time.time()
+        good = build_switched(bench, root, copy, work)
+        print(f"switched {bench} bench {'built' if good else 'does not build'} in {time.time() - start:.0f} s",
+              flush=True)
+        here = [row for row in rows if switched.get(row["id"]) == bench]
+        if not good:
+            with lock:
+                for row in here:
+                    switched.pop(row["id"])
+            for row in here:
+                push(0, alone, row)
+        elif bench == "top":
+            for row in here:
+                push(2, on_bench, [row])
+        else:
+            push(1, on_bench, here)
+
+    def job(function, payload, token):
+        try:
+            function(payload)
+        finally:
+            slots.release(token)
+            with lock:
+                outstanding[0] -= 1
+                lock.notify()
+
+    for bench in sorted(set(switched.values()), key=lambda bench: bench != "top"):
+        push(0, build, bench)
+    for row in rows:
+        if row["id"] not in switched:
+            push(0, alone, row)
 
     workers = []
-    for row in queue:
-        thread = threading.Thread(target=one, args=(row, slots.acquire()))
+    while True:
+        with lock:
+            # with nothing ready, every outstanding job is running and may
+            # still make new ones
+            while not ready and outstanding[0] > 0:
+                lock.wait()
+            if not ready:
+                break
+            _, _, function, payload = ready.pop(0)
+        thread = threading.Thread(target=job, args=(function, payload, slots.acquire()))
         thread.start()
         workers.append(thread)
     for thread in workers:
         thread.join()
 
     settled = ("killed", "equivalent")
-    failed = [m for m, s in sorted(results.items()) if s not in settled and m not in waived]
+    failed = [row["id"] for row in rows if results.get(row["id"]) not in settled and row["id"] not in waived]
     killed = sum(1 for s in results.values() if s == "killed")
     equivalent = sum(1 for s in results.values() if s == "equivalent")
     print(f"mutants: {killed} killed and {equivalent} proved equivalent of {len(rows)}, "

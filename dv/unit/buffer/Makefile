@@ -6,6 +6,8 @@ export HG_ROOT
 BUILD := $(HG_ROOT)/build/unit_buffer
 BIN := $(BUILD)/obj/Vhg_buffer_tb
 SEED ?= 1
+# extra plusargs of every run
+RUN_FLAGS ?=
 JOBS ?= $(shell nproc)
 
 RTL := $(HG_ROOT)/rtl/pkg/hg_pkg.sv \
@@ -43,7 +45,7 @@ $(BIN): $(RTL) $(TB) $(TB_INCLUDES)
 
 # the summary line is repeated last so that it closes the output
 run: $(BIN)
-	cd $(BUILD) && $(BIN) +verilator+seed+$(SEED) +verilator+rand+reset+2 +seed=$(SEED) \
+	cd $(BUILD) && $(BIN) +verilator+seed+$(SEED) $(RUN_FLAGS) +verilator+rand+reset+2 +seed=$(SEED) \
 		> $(BUILD)/run.log 2>&1; status=$$?; \
 		grep -v " passed, [0-9]* failed" $(BUILD)/run.log; \
 		summary=$$(grep " passed, [0-9]* failed" $(BUILD)/run.log | tail -1); \

@@ -1,6 +1,8 @@
 HG_ROOT ?= $(abspath $(CURDIR)/../../..)
 BUILD := $(HG_ROOT)/build/unit_classifier
 SEED ?= 1
+# extra plusargs of every run
+RUN_FLAGS ?=
 
 RTL := $(HG_ROOT)/rtl/pkg/hg_pkg.sv \
 	$(HG_ROOT)/rtl/common/hg_ram_1r1w.sv \
@@ -44,7 +46,7 @@ all: $(CONFIGS)
 build: $(foreach config,$(CONFIGS),$(BUILD)/$(config)/Vtb)
 
 $(CONFIGS): %: $(BUILD)/%/Vtb
-	@cd $(BUILD) && $(BUILD)/$*/Vtb +verilator+seed+$(SEED) > $*.log 2>&1; \
+	@cd $(BUILD) && $(BUILD)/$*/Vtb +verilator+seed+$(SEED) $(RUN_FLAGS) > $*.log 2>&1; \
 		grep -E '^(FAIL|fill:|lookups|%Error|[0-9]+ passed)' $*.log | head -40 | sed 's/^/$*: /'
 
 # Verilator reads the sources by paths relative to the tree, so every copy of

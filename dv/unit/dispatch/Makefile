@@ -3,6 +3,8 @@ export HG_ROOT
 
 BUILD := $(HG_ROOT)/build/unit_dispatch
 SEED ?= 1
+# extra plusargs of every run
+RUN_FLAGS ?=
 JOBS ?= $(shell nproc)
 
 # the dispatcher, the slot pipeline and the files they build on, in design
@@ -44,7 +46,7 @@ all: $(CONFIGS)
 build: $(foreach config,$(CONFIGS),$(BUILD)/$(config)/Vhg_dispatch_tb)
 
 $(CONFIGS): %: $(BUILD)/%/Vhg_dispatch_tb
-	@cd $(BUILD) && $(BUILD)/$*/Vhg_dispatch_tb +verilator+seed+$(SEED) +verilator+rand+reset+2 \
+	@cd $(BUILD) && $(BUILD)/$*/Vhg_dispatch_tb +verilator+seed+$(SEED) $(RUN_FLAGS) +verilator+rand+reset+2 \
 		+seed=$(SEED) > $*.log 2>&1; \
 		grep -E '^(PASS|FAIL|\[|%Error|[0-9]+ passed)' $*.log | head -60 | sed 's/^/$*: /'
 

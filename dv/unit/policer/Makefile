@@ -3,6 +3,8 @@ export HG_ROOT
 
 BUILD := $(HG_ROOT)/build/unit_policer
 SEED ?= 1
+# extra plusargs of every run
+RUN_FLAGS ?=
 JOBS ?= $(shell nproc)
 
 # the policer and the files it builds on, in design file list order
@@ -44,7 +46,7 @@ all: $(CONFIGS)
 build: $(foreach config,$(CONFIGS),$(BUILD)/$(config)/Vhg_policer_tb)
 
 $(CONFIGS): %: $(BUILD)/%/Vhg_policer_tb
-	@cd $(BUILD) && $(BUILD)/$*/Vhg_policer_tb +verilator+seed+$(SEED) +verilator+rand+reset+2 \
+	@cd $(BUILD) && $(BUILD)/$*/Vhg_policer_tb +verilator+seed+$(SEED) $(RUN_FLAGS) +verilator+rand+reset+2 \
 		+seed=$(SEED) > $*.log 2>&1; \
 		grep -E '^(PASS|FAIL|\[|%Error|[0-9]+ passed)' $*.log | grep -v '^\[[0-9]*\] [a-z_0-9]*$$' \
 		| head -60 | sed 's/^/$*: /'

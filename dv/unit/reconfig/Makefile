@@ -3,6 +3,8 @@ export HG_ROOT
 
 BUILD := $(HG_ROOT)/build/unit_reconfig
 SEED ?= 1
+# extra plusargs of every run
+RUN_FLAGS ?=
 JOBS ?= $(shell nproc)
 
 # the controller, the files it builds on and the dispatch table it drives
@@ -47,7 +49,7 @@ all: $(CONFIGS)
 build: $(foreach config,$(CONFIGS),$(BUILD)/$(config)/Vtb)
 
 $(CONFIGS): %: $(BUILD)/%/Vtb
-	@cd $(BUILD) && $(BUILD)/$*/Vtb +verilator+seed+$(SEED) +verilator+rand+reset+2 \
+	@cd $(BUILD) && $(BUILD)/$*/Vtb +verilator+seed+$(SEED) $(RUN_FLAGS) +verilator+rand+reset+2 \
 		> $*.log 2>&1; \
 		grep -E '^(FAIL|%Error|[0-9]+ passed)' $*.log | head -40 | sed 's/^/$*: /'
 
