@@ -69,3 +69,4 @@ clean:
 
 include dv/tests.mk
 include syn/synth.mk
+include dv/gl/gl.mk

@@ -20,6 +20,10 @@ export VERILOG_FILES = $(filter %_pkg.sv,$(HG_FILES)) $(wildcard $(HG_ROOT)/rtl/
 export SYNTH_SLANG_ARGS = --libext .sv $(addprefix -y ,$(wildcard $(HG_ROOT)/rtl/*/))
 endif
 export VERILOG_DEFINES = -D HG_RAM_MACROS
+
+# top parameters as name and value pairs, for reduced sizes
+HG_PARAMS ?=
+export VERILOG_TOP_PARAMS = $(HG_PARAMS)
 export SDC_FILE = $(HG_SYN)/constraint.sdc
 export ABC_CLOCK_PERIOD_IN_PS = 1739
 

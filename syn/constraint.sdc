@@ -9,7 +9,6 @@ set ::sta_recovery_removal_checks_enabled 0
 
 # clocks
 set clock_names {}
-set clock_groups {}
 foreach port [get_ports *] {
   set name [get_full_name $port]
   if {$name eq "clk_core_i" || $name eq "clk_i"} {
@@ -23,14 +22,22 @@ foreach port [get_ports *] {
   }
   lappend clock_names $name
 }
-foreach clock [all_clocks] {
-  lappend clock_groups -group [get_name $clock]
-}
 
-# every crossing goes through a gray-coded pointer or count, or an
-# hg_sync_cell, each built for an asynchronous launch
-if {[llength $clock_groups] > 2} {
-  set_clock_groups -asynchronous {*}$clock_groups
+# Every crossing between clocks is a gray-coded pointer or count, or the
+# input of an hg_sync_cell, and the pulse synchronizers' toggle clear. Each
+# crossing path is limited to the shorter period of its two clocks, data path
+# only, so the bits of a gray code arrive within one sampling period of each
+# other. Hold is not checked across clocks, because the capture edge has no
+# fixed relation to the launch edge.
+foreach launch [all_clocks] {
+  foreach capture [all_clocks] {
+    if {$launch eq $capture} {
+      continue
+    }
+    set limit [expr {min([get_property $launch period], [get_property $capture period])}]
+    set_max_delay -ignore_clock_latency -from $launch -to $capture $limit
+    set_false_path -hold -from $launch -to $capture
+  }
 }
 
 # port delays, each port against the clock of its own domain
@@ -67,8 +74,9 @@ foreach port [get_ports *] {
   }
 }
 
-# The raw resets of the whole design assert asynchronously and are released
-# through hg_reset_sync in their own domain.
+# The raw resets of the whole design only clear the flops of hg_reset_sync,
+# whose release is taken again in the reset's own domain, so they are not
+# timed. A unit's reset input comes from such a synchronizer and is timed.
 if {[current_design] eq "hg_top"} {
   set_false_path -from [get_ports {rst_core_ni rst_tx_ni rst_rx_ni*}]
 }

@@ -3,13 +3,13 @@ NUM_CORES ?= 4
 SYN_BUILD := $(HG_ROOT)/build/syn
 
 # units small enough to go through layout one at a time
-PNR_UNITS ?= hg_time_base hg_dispatch hg_egress_port hg_ingress_port hg_policer
+PNR_UNITS ?= hg_mac hg_time_base hg_dispatch
 
 HG_ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(HG_ROOT)/syn/config.mk NUM_CORES=$(NUM_CORES)
 HG_TIMING = run RUN_SCRIPT=$(HG_ROOT)/syn/timing.tcl
 
-.PHONY: synth synth-unit pnr
+.PHONY: synth synth-unit pnr pnr-unit
 
 synth:
 	$(HG_ORFS) WORK_HOME=$(SYN_BUILD)/hg_top UNIT= synth
@@ -20,9 +20,15 @@ synth-unit:
 	$(HG_ORFS) WORK_HOME=$(SYN_BUILD)/$(UNIT) UNIT=$(UNIT) synth
 	$(HG_ORFS) WORK_HOME=$(SYN_BUILD)/$(UNIT) UNIT=$(UNIT) $(HG_TIMING) RUN_LOG_NAME_STEM=1_3_timing
 
+# every unit is laid out and checked, then the target fails if any missed
 pnr:
-	set -e; for unit in $(PNR_UNITS); do \
-	  $(HG_ORFS) WORK_HOME=$(SYN_BUILD)/pnr/$$unit UNIT=$$unit finish; \
-	  ! grep -q violation $(SYN_BUILD)/pnr/$$unit/reports/asap7/$$unit/base/5_route_drc.rpt; \
-	  $(HG_ORFS) WORK_HOME=$(SYN_BUILD)/pnr/$$unit UNIT=$$unit $(HG_TIMING) RUN_LOG_NAME_STEM=6_3_timing HG_FINAL=1; \
-	done
+	@failed=""; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || failed="$$failed $$unit"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "layout failed:$$failed"; exit 1; fi
+
+pnr-unit:
+	@test -n "$(UNIT)" || { echo "usage: make pnr-unit UNIT=<module>"; exit 1; }
+	$(HG_ORFS) WORK_HOME=$(SYN_BUILD)/pnr/$(UNIT) UNIT=$(UNIT) finish
+	$(HG_ORFS) WORK_HOME=$(SYN_BUILD)/pnr/$(UNIT) UNIT=$(UNIT) $(HG_TIMING) RUN_LOG_NAME_STEM=6_3_timing HG_FINAL=1
+	python3 $(HG_ROOT)/syn/check_layout.py $(SYN_BUILD)/pnr/$(UNIT) $(UNIT)
