@@ -24,6 +24,7 @@ class hg_sched_tests;
   longint           epoch_boundaries[$];
   int               epoch_new_bank  [$];
   hg_frame          epoch_frames    [$];
+  real              abort_response;
 
   function new(hg_tests base);
     tests    = base;
@@ -436,7 +437,8 @@ class hg_sched_tests;
           "and one-beat host frames (%.2f lookups per core cycle): %0d trials, %0d still in progress after COMMIT ",
           "(all WRITE_PENDING), %0d of %0d after VALIDATE (all SLVERR), longest write %.0f ns; ",
           "ABORT aims won %0d, lost %0d (activated), won up to %0d and lost from %0d cycles after ",
-          "the commit point (write issued %0d cycles ahead of its aim); ",
+          "the commit point (write issued %0d cycles ahead of its aim, response %.1f cycles after ",
+          "the issue); ",
           "epoch frames arriving up to 2 us before a boundary %0d (old bank %0d), after %0d (new bank %0d)"
         },
         seek_held,
@@ -451,6 +453,7 @@ class hg_sched_tests;
         aim_last_won,
         aim_first_lost,
         AbortLatencyCycles,
+        abort_response,
         epoch_before,
         epoch_old,
         epoch_after,
@@ -485,6 +488,7 @@ class hg_sched_tests;
     if (issue > $realtime) #(issue - $realtime);
     else tb_error($sformatf("%s: the commit point passed before the ABORT", what));
     api.command(SchedAbort, 0, resp);
+    abort_response = ($realtime - issue) / env.model.core_period;
     if (resp == 2'b00) begin
       won = 1'b1;
       api.expect_result(SchedResultAborted, what);
