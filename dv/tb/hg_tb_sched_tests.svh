@@ -200,7 +200,7 @@ class hg_sched_tests;
     streams.push_back(EpochStream);
     env.model.buffer_may_drop = 1'b1;
 
-    // the same table of 100 entries 90 ns apart on port 0 in both banks
+    // same table on port 0 in both banks
     plan = race_schedule();
     foreach (plan.records[stream]) plan_streams.push_back(stream);
     api.load(0, plan, plan_streams);
@@ -236,7 +236,7 @@ class hg_sched_tests;
     api.expect_result(SchedResultStarted, "start with an entry read");
     api.expect_status("started", 1, 0, 0, 0, 1, 2, 0);
 
-    // an entry write waits for the running validation, and a COMMIT meanwhile is refused
+    // entry write held by a validation
     api.command(SchedValidate, 1, resp);
     expect_resp(resp, 2'b00, "VALIDATE of the shadow bank");
     bus.write(RegEntrySelect, {7'h0, 1'b1, 5'h0, 3'd0, 6'h0, 10'd3});
@@ -278,7 +278,7 @@ class hg_sched_tests;
     load_frames = env.model.expects.size();
     load_ns = api.now_ns();
 
-    // a STREAM_WRITE to the shadow bank, then at once a COMMIT, or a VALIDATE and a COMMIT
+    // stream writes under load
     begin
       hg_stream_rec_t record = '{default: 0};
       record.valid = 1'b1;
@@ -319,7 +319,6 @@ class hg_sched_tests;
         if (busy_validate) held_validate++;
         if (busy_commit) held_commit++;
 
-        // a VALIDATE taken while the write was in progress would have to be caught here
         if (busy_validate && validate_resp != 2'b10)
           tb_error($sformatf("trial %0d: VALIDATE during a STREAM_WRITE completes with %0d",
                              trial, validate_resp));
@@ -394,14 +393,14 @@ class hg_sched_tests;
                aim_first_lost
                ));
 
-    // stop well clear of the entries' handling times
+    // stop clear of the handling times
     cycle = api.cycle_now() + 2;
     sched.stop(cycle_start(cycle) + 11500.0);
     dispatch.stop_feeds();
     dispatch.finish(streams);
     tests.check_link_errors();
 
-    // the bank of each epoch frame is told by the port it left on
+    // bank of each epoch frame
     foreach (epoch_frames[i]) begin
       real arrival = env.model.ns_at(epoch_frames[i].start_time);
       foreach (env.model.expects[j]) begin
@@ -595,7 +594,7 @@ class hg_sched_tests;
     foreach (tt_streams[i]) streams.push_back(tt_streams[i]);
     env.model.buffer_may_drop = 1'b1;
 
-    // the delay from the end of a jumbo frame at ingress to its start on an idle port
+    // ingress to wire latency
     probe = env.make_frame(stream_mac(975), 0, 9212);
     dispatch.send_tt_at(0, probe, api.now_ns() + 500.0);
     dispatch.wait_ns(api.now_ns() + 20000.0);
@@ -607,7 +606,7 @@ class hg_sched_tests;
     reconfig.first_schedule = 0;
     first_cycle = api.cycle_now() + 2;
 
-    // BE0 at line rate into ports 2 and 3, 64-byte frames on the jumbo sources
+    // BE0 load into ports 2 and 3
     dispatch.feeds[1].be_mac = stream_mac(102);
     dispatch.feeds[2].be_mac = stream_mac(103);
     dispatch.feeds[1].be_on = 1'b1;
@@ -652,7 +651,7 @@ class hg_sched_tests;
     dispatch.finish(streams);
     tests.check_link_errors();
 
-    // the lower-class frames around each first entry at a boundary
+    // frames around each first entry
     foreach (hazard_boundary[k]) begin
       int port = hazard_port[k];
       real boundary_ns = cycle_start(hazard_boundary[k]);
@@ -746,7 +745,7 @@ class hg_sched_tests;
     foreach (tt_streams[i]) streams.push_back(tt_streams[i]);
     env.model.buffer_may_drop = 1'b1;
 
-    // jumbo frames from ports 0 and 1 keep port 2 busy and its queue full
+    // jumbo backlog on port 2
     for (int port = 0; port < 2; port++) begin
       dispatch.feeds[port].be_mac = stream_mac(102);
       dispatch.feeds[port].be_min = 9212;
@@ -777,7 +776,7 @@ class hg_sched_tests;
     dispatch.finish(streams);
     tests.check_link_errors();
 
-    // the jumbo frame on the wire at each start, by how long it still ran
+    // frame on the wire at each start
     foreach (starts[k]) begin
       for (int i = 0; i < tt.lower_start[2].size(); i++) begin
         if (tt.lower_start[2][i] > starts[k] || tt.lower_end[2][i] <= starts[k]) continue;
