@@ -1327,13 +1327,17 @@ class hg_tests;
       end
       rounds++;
 
-      // four ports into one queue of port 7, so the queue has a backlog when the arm is set;
-      // port 0 keeps under 64 cells queued
+      // three ports into one queue of port 7, so the queue has a backlog when the arm is set,
+      // and port 0 behind the armed link with under 64 cells queued
       env.model.discard_allowed = double_bit;
       for (int i = 0; i < 12; i++) begin
-        if (i < 6) env.drivers[0].send(env.make_frame(stream_mac(170), 0, 500));
         for (int port = 1; port < 4; port++)
           env.drivers[port].send(env.make_frame(stream_mac(170), port, 200 + $urandom_range(1300)));
+      end
+      for (int i = 0; i < 6; i++) begin
+        hg_frame frame = env.make_frame(stream_mac(170), 0, 500);
+        frame.not_before = $realtime + 5000000.0;
+        env.drivers[0].send(frame);
       end
       #(4000000.0);
       env.bus.write(RegEccInject, 32'(double_bit << 8));
