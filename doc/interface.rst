@@ -455,8 +455,9 @@ less lost cells. When a cell is refused, the frame stores nothing further and
 is dropped as ``BUFFER`` at admission. Its cells return to the pool.
 
 A frame's cells return to the pool when the last of its copies has been sent
-or discarded, except after a queue link error (see Queue link errors). After any period of exhaustion, when the congestion ends, every
-cell that is not lost returns, and forwarding continues at full rate.
+or discarded, except after a queue link error (see Queue link errors). After
+any period of exhaustion, when the congestion ends, every cell that is not
+lost returns, and forwarding continues at full rate.
 
 The buffer data and the cell links are protected by SECDED. A single-bit error
 is corrected and logged. A corrected cell link is written back to both copies
@@ -566,7 +567,7 @@ When a queue is discarded, its owned cells are handled in one step per
 ingress port that has any. Each step returns the cells' admission charge to
 that ingress port and the queue's class, taken from the shared charge first as
 for a freed frame, and adds the same number of cells to ``LOST_CELLS``. A step
-is made in a core cycle in which no freed frame returns its charge. Steps of
+waits while a freed frame is waiting to return its charge, and steps of
 different egress ports are taken in turn. ``FREE_CELLS`` does not change.
 
 A multicast frame with a discarded copy keeps its cells until the next core
@@ -581,9 +582,10 @@ includes them.
 
 At every point in time, ``FREE_CELLS`` plus ``LOST_CELLS`` plus the cells in
 use equals ``CELLS`` (8,192). The cells in use are those of frames being
-received, of stored frames that still have a copy to send, of discarded frames
-whose steps are pending, and of multicast frames whose only discarded copies
-belong to ports other than the owner. The effects of one discarded queue are:
+received or freed, of stored frames that still have a copy to send, of
+discarded frames whose steps are pending, and of multicast frames whose only
+discarded copies belong to ports other than the owner. The effects of one
+discarded queue are:
 
 .. list-table:: Effects of a queue discard
    :header-rows: 1
@@ -612,8 +614,8 @@ belong to ports other than the owner. The effects of one discarded queue are:
 Lost cells come back only with a core reset. They are taken from the shared
 pool, while every reserved share stays usable. To restore the full buffer,
 software stops every source of frames to the switch, waits for one cluster
-cycle length plus 1 ms so that every stored frame has been sent, asserts the
-core reset, waits for ``STATUS.READY`` and writes the configuration again.
+cycle length plus 1 ms so that every stored frame has been sent, has the core
+reset asserted, waits for ``STATUS.READY`` and writes the configuration again.
 ``LOST_CELLS`` then reads zero and ``FREE_CELLS`` reads 8,192.
 
 Time
