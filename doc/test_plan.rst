@@ -39,7 +39,7 @@ the run.
        100 ppm slower than transmit. No frame may be lost.
    * - ``throughput_random_long``, ``throughput_mix_long``
      - The same load for at least 1 ms per port and permutation (about
-       86,000 random frames and 12,600 frames of the mix). Offered and
+       86,000 random frames and 13,000 frames of the mix). Offered and
        forwarded frames, the rate offered and the rate sent per port, and
        the peak buffer occupancy from ``FREE_CELLS`` sampled about every
        100 ns. They take far longer than the other tests and run by
