@@ -383,7 +383,8 @@ module hg_buffer_formal
              && u_buffer.u_release.stage2_q.request.destinations == 4'd2);
       cover (splice_q && u_buffer.u_free_lists.pop_fire
              && u_buffer.u_free_lists.pop_list == splice_list_q);
-      cover (chain_valid[0] && chain.denied && chain.cells != '0);
+      cover (free_valid && free_ready && frame_q[free_pick].cells == 8'd2);
+      cover (lost_cells != '0);
     end
   end
 `endif
