@@ -104,7 +104,7 @@ mutants:
 # mutant hooks, run inside a copy of the tree: TEST is a top-level test name
 # or unit-<name> for a unit testbench under dv/unit/<name>
 mutant-build:
-	$(if $(filter unit-%,$(TEST)),$(MAKE) -C dv/unit/$(TEST:unit-%=%) build,$(MAKE) test-build)
+	$(if $(filter unit-%,$(TEST)),$(MAKE) -C dv/unit/$(TEST:unit-%=%) build,$(MAKE) test-build test-cases)
 
 mutant-run:
 	$(if $(filter unit-%,$(TEST)),$(MAKE) -C dv/unit/$(TEST:unit-%=%),$(MAKE) test-$(TEST))

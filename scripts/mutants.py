@@ -170,12 +170,25 @@ def run_make(copy, target, test, log, environment, timeout=None, extra=()):
             return "timeout"
 
 
-def top_exit(copy, test):
-    # the exit status the test rule appends to the simulation log; 124 is a
-    # wall-clock time-out of the run
-    log = os.path.join(copy, "build", "test", f"{test}.log")
-    found = re.findall(r"^exit (\d+)$", open(log, errors="replace").read(), re.M) if os.path.exists(log) else []
-    return int(found[-1]) if found else None
+def outcome(result, test, log, folder):
+    # a kill needs a run that ended: the exit status that the test rule
+    # appends to the simulation log (124 is its wall-clock time-out), or the
+    # summary line of a unit testbench; anything else never ran
+    if result == "timeout":
+        return "time-out"
+    if test.startswith("unit-"):
+        text = open(log, errors="replace").read() if os.path.exists(log) else ""
+        if not re.search(r"^\d+ passed, \d+ failed$", text, re.M):
+            return "no-run"
+    else:
+        simulation = os.path.join(folder, f"{test}.log")
+        text = open(simulation, errors="replace").read() if os.path.exists(simulation) else ""
+        found = re.findall(r"^exit (\d+)$", text, re.M)
+        if not found:
+            return "no-run"
+        if found[-1] == "124":
+            return "time-out"
+    return "killed" if result != 0 else "survived"
 
 
 def run_one(row, root, copy, log, timing):
@@ -206,12 +219,13 @@ def run_one(row, root, copy, log, timing):
     timing["cache"] = cache_counts(statistics)
     if build != 0:
         return "no-build"
+    folder = os.path.join(copy, "build", "test")
+    if os.path.exists(os.path.join(folder, f"{row['test']}.log")):
+        os.unlink(os.path.join(folder, f"{row['test']}.log"))
     start = time.time()
     result = run_make(copy, "mutant-run", row["test"], log, environment, timeout=RUN_LIMIT)
     timing["run"] = time.time() - start
-    if result == "timeout" or (not row["test"].startswith("unit-") and top_exit(copy, row["test"]) == 124):
-        return "time-out"
-    return "killed" if result != 0 else "survived"
+    return outcome(result, row["test"], log, folder)
 
 
 def design_files(tree):
@@ -502,7 +516,7 @@ def run_switched(row, root, copy, work, log):
     if row["test"].startswith("unit-"):
         result = run_make(copy, "mutant-run", row["test"], log, environment, timeout=RUN_LIMIT,
                           extra=[f"RUN_FLAGS={flags}"])
-        return "time-out" if result == "timeout" else "killed" if result != 0 else "survived"
+        return outcome(result, row["test"], log, None)
     folder = os.path.join(work, "runs", row["id"])
     shared = os.path.join(copy, "build", "test")
     os.makedirs(folder, exist_ok=True)
@@ -510,14 +524,11 @@ def run_switched(row, root, copy, work, log):
         link = os.path.join(folder, name)
         if not os.path.islink(link):
             os.symlink(os.path.join(shared, name), link)
+    if os.path.exists(os.path.join(folder, f"{row['test']}.log")):
+        os.unlink(os.path.join(folder, f"{row['test']}.log"))
     result = run_make(copy, "mutant-run", row["test"], log, environment, timeout=RUN_LIMIT,
                       extra=[f"TEST_BUILD={folder}", f"TEST_RUN_FLAGS={flags}"])
-    log_file = os.path.join(folder, f"{row['test']}.log")
-    found = re.findall(r"^exit (\d+)$", open(log_file, errors="replace").read(), re.M) \
-        if os.path.exists(log_file) else []
-    if result == "timeout" or (found and found[-1] == "124"):
-        return "time-out"
-    return "killed" if result != 0 else "survived"
+    return outcome(result, row["test"], log, folder)
 
 
 def run(args):
