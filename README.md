@@ -88,21 +88,45 @@ frames with a host over AXI4-Stream.
 ## Running
 
 `bash .ci/run` installs what the flow needs (tshark, ccache and rsync from
-Debian, scapy from PyPI) and runs `make ci`, which is `make lint elab test
-mutants`. On an 8-core machine it took about 32 minutes. `make formal`
-and `make coverage` are not part of `make ci`, because together they would
-about double its time (25 minutes each on the same machine). Both were run
-outside CI on the final sources, with the results below.
+Debian, scapy from PyPI) and runs `make ci`. `make ci` runs lint, elab,
+test, coverage, formal and mutants side by side. The builds, test runs,
+proof tasks and mutants share one job slot per core (`CI_JOBS`, the core
+count by default) through the make jobserver, so no more jobs run than
+there are cores. The test verdicts of `make ci` come from the coverage run,
+which builds the testbench once with assertions and coverage on and runs
+every top-level test and unit testbench once. A failure, crash or time-out
+in that run fails the test target, as in `make test`, which is still there
+on its own. The proof tasks are the targets in `FORMAL_TARGETS` (`formal`,
+the whole list in one job, until each task has a target of its own). Every
+target's log is kept in `build/ci`, and the run ends with a table of each
+target's result and wall time.
 
-| Target | What it does |
-|---|---|
-| `make lint` | Verilator `-Wall` and slang on `hg_top` |
-| `make elab` | Yosys reads the design and rejects latches, loops and bad nets |
-| `make test` | Unit testbenches and every top-level test |
-| `make formal` | SymbiYosys proofs |
-| `make mutants` | Planted one-line faults, each run against its test |
-| `make coverage` | Line and branch coverage of `rtl/` over every test, and the test plan's cover points |
-| `make synth`, `make synth-unit UNIT=<unit>` | OpenROAD flow synthesis and timing, whole design or one unit |
+| Target | What it does | CPU time |
+|---|---|---|
+| `make lint` | Verilator `-Wall` and slang on `hg_top` | 0.5 min, measured |
+| `make elab` | Yosys reads the design and rejects latches, loops and bad nets | 0.8 min, measured |
+| `make test` | Unit testbenches and every top-level test | about 55 min, estimated; not run by `make ci` |
+| `make coverage` | Line and branch coverage of `rtl/` over every test, and the test plan's cover points; in `make ci` also the test verdicts | about 70 min, estimated |
+| `make formal` | SymbiYosys proofs | about 25 min, from the last full run |
+| `make mutants` | Planted one-line faults, each run against its test | about 45 min, estimated |
+| `make synth`, `make synth-unit UNIT=<unit>` | OpenROAD flow synthesis and timing, whole design or one unit | not in `make ci` |
+
+The figures were taken on an 8-core machine that was shared with other
+work (a load of about 25), so CPU time (user and system) was measured
+instead of wall time, and only in parts. One build of the top-level
+testbench takes 9 to 10 CPU minutes, almost all of it in the C++ compiler.
+A mutated line changes the variables Verilator declares in the model's one
+header, so no object file of a mutant's build is found in ccache (3 hits
+in 159 compiles for M43). This is why the rows of one testbench are built
+together behind the `+MUTANT` switch (see the test plan), which takes the
+mutants from one build per row to one per testbench. A coverage build of a
+unit testbench costs about 1.45 times its plain build. The coverage and
+mutant totals above are estimates from these parts and from the CPU time
+of each test, and neither the whole `make ci` nor `bash .ci/run` was run.
+From them `make ci` needs about 140 CPU minutes. On 8 cores that is about
+30 minutes, bounded by the proof list, which runs as one job of about 25
+minutes until its tasks are split. On 2 cores it is an estimated 75
+minutes.
 
 ## Measured results
 
@@ -122,7 +146,7 @@ corner. Targets are the requirements'.
 | Ingress timestamp error, links drifting by ppm | within 5.2 ns | +0.79 to +3.08 ns | `make test-timestamps` |
 | Residence time added to forwarded sync frames under load, time set while queued | within 6.4 ns | worst +3.14 ns | `make test-sync_residence` |
 | Core clock, post-synthesis, per unit | 575 MHz | see the timing table below | `make synth-unit UNIT=...` |
-| Planted one-line faults caught | 30, at most two waived | 43 rows: 39 killed, 1 proved equivalent by eqy, 3 waived | `make mutants` |
+| Planted one-line faults caught | 30, at most two waived | 43 rows: 39 killed, 2 proved equivalent (M07 by eqy, M05 at its outputs by a miter), 2 waived | `make mutants` |
 | RTL lines and branches run by all tests, and the test plan's cover points | 90% of lines and of branches, every cover point | 98.4% of lines, 97.8% of branches, 40 of 41 cover points (`LATE_LAUNCH` is never counted) | `make coverage` |
 
 Proofs from `make formal` (SymbiYosys), each at the reduced size given in
