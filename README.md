@@ -105,10 +105,10 @@ target's result and wall time.
 |---|---|---|
 | `make lint` | Verilator `-Wall` and slang on `hg_top` | 0.5 min, measured |
 | `make elab` | Yosys reads the design and rejects latches, loops and bad nets | 0.8 min, measured |
-| `make test` | Unit testbenches and every top-level test | about 55 min, estimated; not run by `make ci` |
-| `make coverage` | Line and branch coverage of `rtl/` over every test, and the test plan's cover points; in `make ci` also the test verdicts | about 70 min, estimated |
+| `make test` | Unit testbenches and every top-level test | about 70 min, estimated; not run by `make ci` |
+| `make coverage` | Line and branch coverage of `rtl/` over every test, and the test plan's cover points; in `make ci` also the test verdicts | about 85 min, estimated |
 | `make formal` | SymbiYosys proofs | about 25 min, from the last full run |
-| `make mutants` | Planted one-line faults, each run against its test | about 45 min, estimated |
+| `make mutants` | Planted one-line faults, each run against its test | about 50 min, estimated |
 | `make synth`, `make synth-unit UNIT=<unit>` | OpenROAD flow synthesis and timing, whole design or one unit | not in `make ci` |
 
 The figures were taken on an 8-core machine that was shared with other
@@ -119,14 +119,15 @@ A mutated line changes the variables Verilator declares in the model's one
 header, so no object file of a mutant's build is found in ccache (3 hits
 in 159 compiles for M43). This is why the rows of one testbench are built
 together behind the `+MUTANT` switch (see the test plan), which takes the
-mutants from one build per row to one per testbench. A coverage build of a
-unit testbench costs about 1.45 times its plain build. The coverage and
-mutant totals above are estimates from these parts and from the CPU time
-of each test, and neither the whole `make ci` nor `bash .ci/run` was run.
-From them `make ci` needs about 140 CPU minutes. On 8 cores that is about
-30 minutes, bounded by the proof list, which runs as one job of about 25
-minutes until its tasks are split. On 2 cores it is an estimated 75
-minutes.
+mutants from one build per row to one per testbench. The unit testbenches
+take 12 CPU minutes to build and run, and the top-level tests about 46, of
+which `sync_target` alone takes 12. A coverage build of a unit testbench
+costs about 1.45 times its plain build. The coverage and mutant totals
+above are estimates from these parts, 34 of the 38 tests having been timed,
+and neither the whole `make ci` nor `bash .ci/run` was run. From them
+`make ci` needs about 160 CPU minutes. On 8 cores that is about 30 minutes,
+bounded by the proof list, which runs as one job of about 25 minutes until
+its tasks are split. On 2 cores it is an estimated 85 minutes.
 
 ## Measured results
 
