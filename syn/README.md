@@ -11,7 +11,10 @@ as `hg_policer`. The flow is found through `FLOW_HOME` (default
 |---|---|---|
 | `make synth` | synthesizes `hg_top` at full size and times the netlist at both corners | `build/syn/hg_top/` |
 | `make synth-unit UNIT=hg_policer` | the same for one unit as top | `build/syn/<unit>/` |
-| `make pnr` | runs the complete flow on each unit of `PNR_UNITS`, then checks router DRC and post-route slack | `build/syn/pnr/<unit>/` |
+| `make pnr` | lays out each unit of `PNR_UNITS` in turn and checks the result (see Layout) | `build/syn/pnr/<unit>/` |
+| `make pnr-unit UNIT=hg_mac` | the same for one unit | `build/syn/pnr/<unit>/` |
+| `make gl` | synthesizes `hg_top` at reduced sizes and runs the gate-level forwarding test in Icarus Verilog | `build/syn/gl/`, `build/gl/netlist.log` |
+| `make gl-rtl` | runs the gate-level testbench on the RTL at the same sizes in Verilator | `build/gl/rtl.log` |
 
 The timing summary of a run is `reports/asap7/<top>/base/hg_timing_synth.rpt`
 below the result folder (`hg_timing_final.rpt` after layout). It gives the
@@ -49,12 +52,15 @@ RTL (about 1.1 ns for a 32-bit add at the slow corner).
 | `tx` | `clk_tx_i` | 6,400 ps (156.25 MHz) |
 | `rx0` to `rx7` | `clk_rx_i[n]` (MAC unit: `clk_rx_i`) | 6,400 ps each |
 
-The clocks form asynchronous groups. Every crossing goes through a
-gray-coded pointer or counter or through `hg_sync_cell`, so the tools do not
-time paths between groups, and the skew of a gray-coded bus is not checked.
+Every crossing between clocks is a gray-coded pointer or count, the input
+of an `hg_sync_cell`, or the clear of an `hg_pulse_sync` toggle. Crossing
+paths are limited to the shorter period of their two clocks, counting the
+data path only, so the bits of a gray code reach the synchronizer within one
+sampling period of each other. A crossing that bypasses the synchronizers is
+not found by this limit.
 
-Every port other than a clock gets an input or output delay against the
-clock of its own domain. XGMII receive ports, `rst_rx_ni` and
+Every port other than a clock gets a minimum and a maximum input or output
+delay against the clock of its own domain. XGMII receive ports, `rst_rx_ni` and
 `rx_count_gray_o` belong to the receive clock of their port, XGMII transmit
 ports, `tx_count_i` and `rst_tx_ni` to the transmit clock, and all other
 ports to the core clock.
@@ -66,12 +72,17 @@ ports to the core clock.
 | output, maximum | 0.20 |
 | output, minimum | -0.01 |
 
+The AXI4-Lite and AXI4-Stream ports and every XGMII pin are covered this
+way, and `check_setup` in each timing report lists any port left without a
+delay.
+
 Timing exceptions:
 
 | Exception | Reason |
 |---|---|
-| `set_clock_groups -asynchronous` over all clocks | every crossing is gray coded or synchronized |
-| `set_false_path -from` the reset ports of `hg_top` | the raw resets assert asynchronously and are released through `hg_reset_sync` |
+| `set_max_delay -ignore_clock_latency` between every pair of clocks, at the shorter period | crossings are gray coded or synchronized, and the limit bounds the skew of a gray code |
+| `set_false_path -hold` between every pair of clocks | the capture edge has no fixed relation to the launch edge |
+| `set_false_path -from` the reset ports of `hg_top` | the raw resets only clear the flops of `hg_reset_sync`, whose release is taken again in the reset's own domain |
 
 A unit's reset input comes from a reset synchronizer, so it is timed like
 data once the flow times recovery and removal.
@@ -148,8 +159,58 @@ line. Those three points are not given by the liberty view.
 The one-port `fakeram7` macros are not used, because a 1R1W RAM cannot be
 built from them without stalls.
 
+## Layout
+
+`make pnr` takes each unit of `PNR_UNITS` through the complete flow
+(floorplan, placement, clock tree, routing and fill) from the same
+configuration and constraints, one unit at a time. It then times the routed
+unit with its extracted parasitics at both corners and propagated clocks
+(`timing.tcl` with `HG_FINAL=1`, report `hg_timing_final.rpt`) and runs
+`check_layout.py` on the flow's reports. The target fails when any unit
+fails. The whole design, even at reduced sizes, is too large to route here
+(see Limits), so the units are laid out alone at their production sizes.
+
+`check_layout.py` fails a unit on any of the following:
+
+| Miss | Read from |
+|---|---|
+| the flow did not finish | `results/.../6_final.odb` |
+| a router DRC violation | `reports/.../5_route_drc.rpt` |
+| an unrouted signal net (two or more pins and no wire) | `hg_timing_final.rpt` |
+| negative setup or hold slack at either corner | `hg_timing_final.rpt` |
+| a clock at a period other than 1,739 ps (core) or 6,400 ps (XGMII) | `hg_timing_final.rpt` |
+| a port or register without a delay or a clock | `check_setup` in `hg_timing_final.rpt` |
+
+Hold is repaired by the flow after clock tree synthesis and again after
+global routing, so flops that drive an output port directly meet the ports'
+minimum output delay only after layout.
+
+## Gate-level simulation
+
+`make gl` synthesizes `hg_top` through the same flow at the sizes of
+`GL_SIZES` (two MAC ports, 512 cells, 16 streams, 8 buckets and 16 dispatch
+entries) into `build/syn/gl/`, and simulates the netlist in Icarus Verilog
+with the PDK's cell models (`*RVT*.v` and `empty.v`) and the register-file
+models of `models/`. The simulation has no delays, and every flop and macro
+line starts at X.
+
+The top-level testbench assumes eight ports and uses classes and queues, so
+the netlist runs a testbench of its own, `dv/gl/hg_gl_tb.sv`. It waits for
+`READY`, writes two streams and their keys through AXI4-Lite, and sends five
+frames between the two ports and one frame with an unknown address. Every
+frame on the XGMII transmit pins is compared with bytes and an FCS computed
+in the testbench. From the release of reset onwards it fails on an unknown
+value on any ready or valid output, AXI4-Lite response, the interrupt or an
+XGMII transmit control lane. `make gl-rtl` runs the same testbench on the
+RTL in Verilator, so a testbench fault can be told apart from a netlist
+fault.
+
 ## Limits
 
-The full design is far above 40,000 cells, so `make pnr` takes the units one
-at a time rather than `hg_top`. About 30,000 cells route in an hour, and
-60,000 cells need about 18 GB.
+The whole design is far above 40,000 cells, and most of it does not shrink
+with the size parameters (an ingress port alone is about 29,000 cells), so
+`hg_top` is not laid out even at the reduced sizes of `make gl`. About 30,000
+cells route in an hour on an unloaded machine, and 60,000 cells need about
+18 GB, so `PNR_UNITS` holds the MAC, the time base and a dispatcher, the
+smallest units that cover the XGMII clocks, the crossings and the
+register-file macros.
