@@ -19,7 +19,7 @@ TESTS := forwarding registers buffer_exhaustion throughput_random throughput_mix
 LONG_TESTS := throughput_random_long throughput_mix_long
 
 # tests of a few CPU minutes each, started first when tests run side by side
-LONG_TESTS := sync_target sync_faulty sync_coldstart tt_accuracy reconfig_target
+SLOW_TESTS := sync_target sync_faulty sync_coldstart tt_accuracy reconfig_target
 
 # protocols that tshark must find in a test's egress captures
 forwarding_PROTOCOLS := eth vlan ieee8021ad ip ipv6 arp udp tcp icmp
@@ -144,6 +144,6 @@ COVERAGE_VERDICTS ?=
 .PHONY: coverage
 coverage:
 	python3 $(HG_ROOT)/scripts/coverage.py --build $(COVERAGE_BUILD) --jobs $(COVERAGE_JOBS) \
-		--tests "$(TESTS)" --long "$(LONG_TESTS)" --default-limit $(TEST_TIMEOUT) \
-		--limits "$(foreach name,$(sort $(TESTS) $(LONG_TESTS)),$(if $($(name)_TIMEOUT),$(name)=$($(name)_TIMEOUT)))" \
+		--tests "$(TESTS)" --slow "$(SLOW_TESTS)" --default-limit $(TEST_TIMEOUT) \
+		--limits "$(foreach name,$(TESTS),$(if $($(name)_TIMEOUT),$(name)=$($(name)_TIMEOUT)))" \
 		$(if $(COVERAGE_VERDICTS),--verdicts $(COVERAGE_VERDICTS))

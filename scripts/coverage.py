@@ -266,7 +266,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--tests", default="", help="top-level tests, separated by spaces")
     parser.add_argument("--units", default=None, help="unit testbenches, default every dv/unit folder")
-    parser.add_argument("--long", default="", help="tests started first, separated by spaces")
+    parser.add_argument("--slow", default="", help="tests started first, separated by spaces")
     parser.add_argument("--limits", default="", help="name=seconds, the run limit of each test in make test")
     parser.add_argument("--default-limit", type=int, default=600)
     parser.add_argument("--timeout-factor", type=int, default=2, help="run limit here against make test")
@@ -278,7 +278,7 @@ def main():
     args = parser.parse_args()
     args.top = os.path.join(args.build, "top")
     args.limits = {name: int(value) for name, _, value in (item.partition("=") for item in args.limits.split())}
-    long_tests = args.long.split()
+    long_tests = args.slow.split()
     tests = long_tests + [name for name in args.tests.split() if name not in long_tests]
     units = args.units.split() if args.units is not None else sorted(
         os.path.basename(os.path.dirname(path)) for path in glob.glob(os.path.join(ROOT, "dv/unit/*/Makefile")))
