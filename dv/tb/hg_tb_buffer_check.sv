@@ -17,6 +17,8 @@ module hg_tb_buffer_check
     input logic                               splice_valid_i,
     input logic                               splice_ready_i,
     input hg_free_t                           splice_i,
+    input logic                               discard_valid_i,
+    input logic        [     HG_CELL_W:0]     discard_cells_i,
     input logic        [     HG_CELL_W:0]     free_cells_i,
     input logic        [     HG_CELL_W:0]     lost_cells_i
 );
@@ -27,7 +29,8 @@ module hg_tb_buffer_check
 
   typedef logic [CELL_AW-1:0] address_t;
 
-  // cells taken from the free lists and not yet spliced back
+  // cells taken from the free lists and neither spliced back nor counted lost
+  // after a queue discard
   logic [HG_CELL_W:0] cells_out_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -35,7 +38,8 @@ module hg_tb_buffer_check
       cells_out_q <= '0;
     end else begin
       cells_out_q <= cells_out_q + (HG_CELL_W + 1)'(alloc_take_i)
-                   - ((splice_valid_i && splice_ready_i) ? (HG_CELL_W + 1)'(splice_i.cells) : '0);
+                   - ((splice_valid_i && splice_ready_i) ? (HG_CELL_W + 1)'(splice_i.cells) : '0)
+                   - (discard_valid_i ? discard_cells_i : '0);
     end
   end
 

@@ -181,6 +181,8 @@ bind hg_buffer_manager hg_tb_buffer_check #(
     .splice_valid_i (splice_valid),
     .splice_ready_i (splice_ready),
     .splice_i       (splice),
+    .discard_valid_i(lost_taken),
+    .discard_cells_i(lost_q.cells),
     .free_cells_i   (free_cells_o),
     .lost_cells_i   (lost_cells_o)
 );
