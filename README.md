@@ -120,10 +120,10 @@ header, so no object file of a mutant's build is found in ccache (3 hits
 in 159 compiles for M43). This is why the rows of one testbench are built
 together behind the `+MUTANT` switch (see the test plan), which takes the
 mutants from one build per row to one per testbench. The unit testbenches
-take 12 CPU minutes to build and run, and the top-level tests about 46, of
+take 12 CPU minutes to build and run, and the top-level tests about 50, of
 which `sync_target` alone takes 12. A coverage build of a unit testbench
 costs about 1.45 times its plain build. The coverage and mutant totals
-above are estimates from these parts, 36 of the 38 tests having been timed,
+above are estimates from these parts, 37 of the 38 tests having been timed,
 and neither the whole `make ci` nor `bash .ci/run` was run. From them
 `make ci` needs about 160 CPU minutes. On 8 cores that is about 30 minutes,
 bounded by the proof list, which runs as one job of about 25 minutes until
