@@ -6,9 +6,10 @@ cover
 # Bounded, 32 cycles from any consistent starting table: one insertion with
 # a four-move path takes 28 cycles when the read ports are free. An
 # unbounded proof would need the insertion engine's path registers tied to
-# the table by invariants, and abc pdr had not converged after a minute
-# per frame. The covers reach a present key moved by another insertion and
-# then looked up within the same depth.
+# the table by invariants, which were not written, and abc pdr was stopped
+# undecided after three minutes. The covers reach a present key moved by
+# another insertion and then looked up (step 12) and an insertion with a
+# four-move path (step 24).
 bmc: mode bmc
 bmc: depth 32
 bmc: timeout 3600
