@@ -20,7 +20,7 @@ CI_JOBS ?= $(shell nproc)
 CI_LOG := $(BUILD)/ci
 
 # proof tasks of make ci, each a make target that runs one task
-FORMAL_TARGETS ?= formal
+FORMAL_TARGETS ?= $(addprefix formal-,$(FORMAL_TASKS))
 
 ci:
 	@rm -rf $(CI_LOG) && mkdir -p $(CI_LOG) && date +%s > $(CI_LOG)/start
@@ -82,9 +82,10 @@ test-unit:
 # One target per proof task, each in its own folder, so that make -j runs
 # them side by side. sby exits non-zero on a failed assertion, an unreached
 # cover, an undecided induction or a time-out.
-FORMAL_TASKS := buffer-bmc buffer-cover cuckoo-bmc cuckoo-cover reconfig-prove reconfig-cover \
-	guard-prove guard-cover overlap-bmc overlap-narrow overlap-invariants overlap-cover slots-bmc slots-cover \
-	outcome-bmc outcome-invariants outcome-cover
+# longest first, so make -j starts them first
+FORMAL_TASKS := cuckoo-bmc buffer-cover overlap-narrow slots-bmc buffer-bmc outcome-bmc outcome-invariants \
+	overlap-bmc cuckoo-cover overlap-cover overlap-invariants guard-prove guard-cover reconfig-prove \
+	reconfig-cover slots-cover outcome-cover
 FORMAL_SBY_buffer := formal/buffer/hg_buffer.sby
 FORMAL_SBY_cuckoo := formal/classifier/hg_cuckoo.sby
 FORMAL_SBY_reconfig := formal/reconfig/hg_reconfig.sby

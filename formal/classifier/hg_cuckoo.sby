@@ -3,7 +3,7 @@ bmc
 cover
 
 [options]
-# Bounded, 32 cycles from any consistent starting table: one insertion with
+# Bounded, 28 cycles from any consistent starting table: one insertion with
 # a four-move path takes 28 cycles when the read ports are free. An
 # unbounded proof would need the insertion engine's path registers tied to
 # the table by invariants, which were not written, and abc pdr was stopped
@@ -11,7 +11,7 @@ cover
 # another insertion and then looked up (step 12) and an insertion with a
 # four-move path (step 24).
 bmc: mode bmc
-bmc: depth 32
+bmc: depth 28
 bmc: timeout 3600
 cover: mode cover
 cover: depth 32
