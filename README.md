@@ -37,7 +37,8 @@ frames with a host over AXI4-Stream.
   start on lane 0 or 4, FCS check and generation, runt, oversize and code
   error detection, deficit idle count, 3.2 ns ingress and egress timestamps,
   launch-time hold for tagged frames, transmit underrun ended with an error
-  character, and gray-pointer FIFOs whose two sides restart together after a
+  character, a sync frame that would start late cut after its preamble so
+  that no wrong correction leaves the port, and gray-pointer FIFOs whose two sides restart together after a
   reset of either clock domain.
 - AXI4-Stream host input and output, 64 bits, with padding of short frames
   and frames with a malformed `tkeep` dropped.
@@ -53,16 +54,20 @@ frames with a host over AXI4-Stream.
   reserved shares and shared thresholds.
 - Two RC and six BE queues per port with SECDED queue links, strict priority
   with deficit round robin on the two lowest classes, and a two-frame TT slot
-  per stream and port.
+  per stream and port. A double-bit queue link error returns the admission
+  charge of the frames the queue owns and counts their cells as lost.
 - Time-triggered dispatch: per port two banks of 1,024 entries, a table walker
   that handles each entry 256 ns ahead of its time, late, empty and full slots
   counted, a guard that keeps every RC and BE frame clear of the next entry,
   a drop of lower-class frames that fit no gap of the table, and a scrubber
-  for frames of streams no longer routed.
+  for frames of streams no longer routed. The seek after a start passes over
+  every entry within the activation margin, so frames committed before the
+  start cannot delay an entry.
 - Reconfiguration: a hardware validator (sorted offsets, spacing, windows
   against entries, routing, the transition between banks), commits at a named
-  cluster cycle with refusal codes and abort, and one epoch flip seen by every
-  port in the same core cycle.
+  cluster cycle with refusal codes and abort, a commit refused while a shadow
+  write is still in progress, and one epoch flip seen by every port in the
+  same core cycle.
 - Synchronization: sync frames on EtherType 0x88B5, one reading per master and
   integration cycle from its configured port and stream, a fault-tolerant
   average without a divide, a PI rate servo, coldstart, integrating,
