@@ -46,7 +46,6 @@ module hg_table_walker
 
   localparam rel_t LEAD = rel_t'(HG_DISPATCH_LEAD_NS);
   localparam rel_t REL_MAX = {1'b0, {(REL_W - 1) {1'b1}}};
-  localparam rel_t REL_MIN = {1'b1, {(REL_W - 1) {1'b0}}};
   // the guard needs no entry time further ahead than this
   localparam rel_t GUARD_HORIZON = rel_t'(1) <<< 30;
 
@@ -195,7 +194,6 @@ module hg_table_walker
   rel_t                            eval2_cycles_q;
   logic signed   [HG_CYCLE_NS_W:0] eval2_within_q;
   logic                            eval2_far_q;
-  logic                            eval2_passed_q;
   logic                            eval2_early_q;
   logic                            eval3_valid_q;
   candidate_t                      eval3_q;
@@ -210,7 +208,6 @@ module hg_table_walker
   candidate_t                      eval4_q;
   hg_cycle_num_t                   eval4_target_q;
   logic                            eval4_due_q;
-  logic                            eval4_passed_q;
   logic                            eval4_early_q;
   logic          [           31:0] eval4_guard_q;
   logic          [           31:0] eval4_sync_low_q;
@@ -224,7 +221,6 @@ module hg_table_walker
   candidate_t                      result_q;
   hg_cycle_num_t                   result_target_q;
   logic                            result_due_q;
-  logic                            result_passed_q;
   logic                            result_early_q;
   logic          [           31:0] result_time_q;
   hg_ns_t                          result_sync_q;
@@ -238,7 +234,6 @@ module hg_table_walker
   /* verilator lint_off UNUSEDSIGNAL */
   rel_t                            guard_rel;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                            ahead_minus_one;
 
   always_comb begin
     eval0_valid_d = 1'b0;
@@ -251,8 +246,6 @@ module hg_table_walker
     end
   end
 
-  assign ahead_minus_one = eval1_ahead_q == '1;
-
   always_comb begin
     unique case (eval1_ahead_q)
       32'd0:   cycles2 = '0;
@@ -262,8 +255,10 @@ module hg_table_walker
     endcase
   end
 
-  assign rel3 = eval2_far_q ? REL_MAX : eval2_passed_q ? REL_MIN
-              : eval2_cycles_q + rel_t'(eval2_within_q);
+  // An entry more than one cycle behind is taken as one cycle behind. Its
+  // launch time is then still in the past, so the frame leaves at once as
+  // late, and no launch time wraps below zero.
+  assign rel3 = eval2_far_q ? REL_MAX : eval2_cycles_q + rel_t'(eval2_within_q);
   assign guard_rel = (eval3_rel_q > GUARD_HORIZON) ? GUARD_HORIZON : eval3_rel_q;
 
   // the low ns of continuous time, kept for the guard time of the last stage
@@ -306,7 +301,6 @@ module hg_table_walker
     eval2_cycles_q <= cycles2;
     eval2_within_q <= eval1_within_q;
     eval2_far_q <= !eval1_ahead_q[31] && eval1_ahead_q > 32'd2;
-    eval2_passed_q <= eval1_ahead_q[31] && !ahead_minus_one;
     eval2_early_q <= eval1_limit_cycles_q[31] || (eval1_limit_cycles_q == '0 && eval1_limit_ns_q);
 
     eval3_q <= eval2_q;
@@ -319,7 +313,6 @@ module hg_table_walker
     eval4_q <= eval3_q;
     eval4_target_q <= eval3_target_q;
     eval4_due_q <= eval3_rel_q <= LEAD;
-    eval4_passed_q <= eval3_rel_q < 0;
     eval4_early_q <= eval3_early_q;
     eval4_guard_q <= guard_rel[31:0];
     eval4_cont_q <= eval3_time_q.continuous_ns[31:0];
@@ -334,7 +327,6 @@ module hg_table_walker
     result_q <= eval4_q;
     result_target_q <= eval4_target_q;
     result_due_q <= eval4_due_q;
-    result_passed_q <= eval4_passed_q;
     result_early_q <= eval4_early_q;
     result_time_q <= eval4_cont_q + eval4_guard_q;
     result_sync_q <= {
@@ -367,8 +359,11 @@ module hg_table_walker
                && (loaded_q.bank != bank_q
                    || (loaded_q.placeholder ? !at_empty : !at_entry));
 
-  // a stop or a step withdraws the entry in the cycle it is seen
-  assign entry_valid_o = state_q == WALK_RUN && result && result_due_q && !result_passed_q
+  // Once the seek has ended every entry is offered when due and held until it
+  // is taken, however late, because the slot service can still be waiting for
+  // the wire with the frame of the entry before. Only a stop, a step or a
+  // reload withdraws it.
+  assign entry_valid_o = state_q == WALK_RUN && result && result_due_q
                       && !result_q.placeholder && !reload && time_live;
   assign hand_over = entry_valid_o && entry_ready_i;
 
@@ -444,7 +439,7 @@ module hg_table_walker
       loaded_valid_d = 1'b0;
       need_load_d    = 1'b1;
     end else if (state_q == WALK_RUN && result && result_due_q
-                 && (hand_over || result_passed_q || result_q.placeholder)) begin
+                 && (hand_over || result_q.placeholder)) begin
       gen_d          = gen_q + 1'b1;
       loaded_valid_d = 1'b0;
       need_load_d    = 1'b1;
@@ -579,7 +574,8 @@ module hg_table_walker
   `HG_INVARIANT(a_start_seek_waits, clk_i, rst_ni, !limit_busy_q || !issue)
   `HG_INVARIANT(a_start_margin, clk_i, rst_ni, !(hand_over && start_check_q && result_early_q))
   `HG_ASSERT(a_entry_held, clk_i, rst_ni,
-             entry_valid_o && !entry_ready_i |=> entry_valid_o || !time_live || reload)
+             entry_valid_o && !entry_ready_i |=> entry_valid_o && $stable(entry_stream_o)
+             && $stable(entry_target_o) || !time_live || reload)
   `HG_ASSERT(a_hand_over_in_lead, clk_i, rst_ni, hand_over |-> $signed
                                                  (entry_time_o - timebus_i.continuous_ns[31:0])
                                                  <= $signed(32'(HG_DISPATCH_LEAD_NS)))
