@@ -298,3 +298,22 @@ and medium for a budget or a target that could not be met as planned.
        is a core reset after the traffic has stopped.
      - Top-level test ``queue_ecc`` (the error repeated until the port's
        share would have been used up, forwarding and counters checked).
+   * - R4-5
+     - An entry that came due while the slot service still waited for the
+       wire with the frame of the entry before it was withdrawn at its entry
+       time and passed over, neither sent nor counted. Its frame stayed in
+       the slot and was discarded as ``TT_LATE`` in the next cycle. Found as
+       a failure of the table walker assertion ``a_entry_held`` with a TT
+       frame due 2 us after a late TT sync frame.
+     - high
+     - After its seek the table walker holds a due entry until the slot
+       service takes it, however late, and passes no entry over. An entry
+       handled more than one cycle after its time gets a launch time a whole
+       number of cycles later, which has also passed, so no launch time can
+       wrap. The rule is stated under Entry time and the dispatch lead.
+     - Top-level test ``sync_late_launch``, run on the start behaviour before
+       R4-3 (with the start margin its entries are passed over, see the known
+       failures). Dispatch unit test ``late_hold`` (entries held within a
+       cycle and more than two cycles behind, outcomes and launch times
+       against the model). ``a_entry_held`` also checks that the stream and
+       target cycle stay stable.

@@ -56,15 +56,27 @@ Entry time and the dispatch lead
 The entry time of an entry used in cluster cycle c is T = c x L + offset, in
 synchronized ns, where L is the cluster cycle length. The dispatcher handles
 each entry when synchronized time reaches T minus the dispatch lead of 256 ns,
-and at most 64 ns after that. It handles the entries of one cycle in index
-order, then continues with entry 0 of the next cycle, so a table of one entry
-is handled once in every cycle. The lead is larger than the fetch latency bound
-of 160 ns, which leaves the slot lookup and the egress port's acceptance of the
-frame inside the lead.
+and at most 64 ns after that unless it is still serving an earlier entry. It
+handles the entries of one cycle in index order, then continues with entry 0 of
+the next cycle, so a table of one entry is handled once in every cycle. The
+lead is larger than the fetch latency bound of 160 ns, which leaves the slot
+lookup and the egress port's acceptance of the frame inside the lead.
 
 TT dispatch runs while the schedule is started and the cycle position of the
 time base is valid (``CYCLE_VALID``). The cluster cycle must then be at least
 512 ns long.
+
+The dispatcher serves one entry at a time, and an entry whose frame the egress
+port cannot take yet holds it. This happens when the transmitter is still busy
+with a frame that the guard did not cover, for example one committed before a
+step. The entries that come due meanwhile wait and are handled in index order
+as soon as the dispatcher is free, however late. Once the seek that follows a
+start or a step has ended, no entry is passed over. A frame sent by a late
+entry starts as soon as the transmitter is free and is counted as
+``LATE_LAUNCH`` and ``SENT``, or as ``LATE_LAUNCH`` and ``SYNC_LATE`` for a
+sync frame, as described under XGMII transmit. An entry handled more than one
+cluster cycle after T gets a launch time a whole number of cycles later than T,
+which has also passed, so its frame is treated in the same way.
 
 Target cycle
 ~~~~~~~~~~~~
@@ -197,8 +209,7 @@ position invalid until the time base has recomputed it. No entry is handled in
 that time. When the position is valid again, the dispatcher seeks from entry 0
 of the current cycle, reading one entry per core cycle, to the first entry
 whose handling time (T minus 256 ns) has not yet been reached when it is read.
-The entries passed over are neither sent nor counted, and so is an entry
-whose time has already passed when the dispatcher reaches it. Their frames stay
+The entries passed over are neither sent nor counted. Their frames stay
 in the slots and are discarded as ``TT_LATE`` by the stream's next entry,
 normally in the following cycle. A seek through a full table takes about
 1.8 us, so entries due up to 2 us after the position becomes valid may be

@@ -29,6 +29,9 @@ longint since_m = 0;
 bit guard_checks = 1;
 // entries before this time were passed over by the seek after a start
 longint start_limit_ns = 0;
+// entries may be handled after their time, while the egress port is held
+bit late_entries = 0;
+int late_handled = 0;
 
 function automatic bit bank_of(longint cycle);
   if (pending_m && cycle >= pending_cycle_m) return !active_m;
@@ -131,11 +134,21 @@ function automatic void tt_output(exp_kind_e kind, int unsigned handle, longint 
     error($sformatf("entry at %0d: %s handle %0d, expected %s handle %0d", want.at_ns, kind.name(),
                     handle, want.kind.name(), want.handle));
   end
-  if (kind == EXP_SENT && launch != want.at_ns) begin
-    error($sformatf("entry at %0d: launch %0d", want.at_ns, launch));
-  end
-  if (now < want.at_ns - 256 || now > want.at_ns - 256 + 120) begin
-    error($sformatf("entry at %0d handled at %0d", want.at_ns, now));
+  // A held entry more than a cycle behind gets its launch time a whole
+  // number of cycles later, still in the past.
+  if (late_entries && now > want.at_ns - 256 + 120) begin
+    late_handled++;
+    if (kind == EXP_SENT && (launch < want.at_ns || launch >= now
+                             || (launch - want.at_ns) % cycle_len != 0)) begin
+      error($sformatf("late entry at %0d: launch %0d at %0d", want.at_ns, launch, now));
+    end
+  end else begin
+    if (kind == EXP_SENT && launch != want.at_ns) begin
+      error($sformatf("entry at %0d: launch %0d", want.at_ns, launch));
+    end
+    if (now < want.at_ns - 256 || now > want.at_ns - 256 + 120) begin
+      error($sformatf("entry at %0d handled at %0d", want.at_ns, now));
+    end
   end
   unique case (kind)
     EXP_SENT:  sent_count++;

@@ -326,6 +326,52 @@ task automatic test_step();
   report("step", start_errors);
 endtask
 
+// The egress port takes nothing for a while, so the entries that come due
+// behind a sent frame wait. Each is handled in order once the port is free,
+// first within a cycle of its time and then more than two cycles behind.
+task automatic test_late_hold();
+  int start_errors;
+  longint cycle;
+  start_errors = errors;
+  reset_all();
+  basic_table();
+  start_schedule(500);
+  run_cycles(1);
+  while (now_ns() % cycle_len < 500 || now_ns() % cycle_len > 600) @(posedge clk);
+  cycle = now_ns() / cycle_len;
+  enqueue(1, cycle);
+  enqueue(2, cycle);
+  enqueue(3, cycle - 1);
+  guard_checks = 0;
+  late_entries = 1;
+  fetch_enable = 0;
+  while (now_ns() % cycle_len < 12500) @(posedge clk);
+  fetch_enable = 1;
+  run_cycles(1);
+  while (now_ns() % cycle_len < 500 || now_ns() % cycle_len > 600) @(posedge clk);
+  if (late_handled != 3) error($sformatf("%0d entries late within the cycle", late_handled));
+  late_handled = 0;
+
+  cycle = now_ns() / cycle_len;
+  enqueue(1, cycle);
+  enqueue(1, cycle + 1);
+  enqueue(2, cycle + 1);
+  fetch_enable = 0;
+  while (now_ns() < (cycle + 3) * cycle_len + 3000) @(posedge clk);
+  fetch_enable = 1;
+  run_cycles(2);
+  late_entries = 0;
+  guard_checks = 1;
+  run_cycles(1);
+  settle_check();
+  if (late_handled < 10 || sent_count != 6) begin
+    error($sformatf("%0d late entries, %0d sent", late_handled, sent_count));
+  end
+  late_handled = 0;
+  stop_schedule();
+  report("late_hold", start_errors);
+endtask
+
 // a commit to another table: pending from a commit point, then the flip
 task automatic test_commit();
   int start_errors;
@@ -508,6 +554,7 @@ initial begin
     test_gap_drop();
     test_one_entry();
     test_step();
+    test_late_hold();
     test_commit();
     test_scrubber();
     test_dense_empty();
