@@ -5,10 +5,6 @@ Before any RTL was written, concrete cases were worked through the
 microarchitecture to find faults, and a second pass added the cases marked
 R2. Cases marked R3 were found while the time-triggered, reconfiguration and
 synchronization units were built and proved, and cases marked R4 in a code
-review of the release. Every finding that held is listed
-review of the finished RTL. Every finding that held is listed
-synchronization units were built and proved, and case R4-1 in a code review
-of the released RTL. Every finding that held is listed
 review of the finished RTL. Every finding that held is listed
 below with the fix taken and the test or run that covers it.
 
@@ -250,10 +246,7 @@ and medium for a budget or a target that could not be met as planned.
        an entry at the earliest offset after a start launched on time, and
        one inside the margin passed over). Table walker assertion
        ``a_start_margin``.
-     - No test places a jumbo frame at the commit point yet (listed in the
-       known issues). ``reconfig_refusals`` checks the new margin's ``LATE``
-       and ``SHORT_CYCLE`` limits.
-   * - R4-1
+   * - R4-4
      - A forwarded sync frame whose start was late (``LATE_LAUNCH``) left with
        the residence time of its launch time, so its correction was short by
        the lateness and every clock downstream took a wrong time.
@@ -265,7 +258,7 @@ and medium for a budget or a target that could not be met as planned.
      - Top-level test ``sync_late_launch`` (a TT sync frame made late on
        purpose, the error character on the wire and both counts), which also
        counts the ``LATE_LAUNCH`` cover point of ``make coverage``.
-   * - R4-2
+   * - R4-5
      - A write of ``SYNC_CYCLE_LEN`` or ``SYNC_CLOSE_DELAY`` while
        synchronization ran let records be checked against the old collection
        number for about 70 core cycles.
@@ -274,7 +267,7 @@ and medium for a budget or a target that could not be met as planned.
        ``IRQ_STATUS.WRITE_REFUSED``).
      - Top-level test ``sync_settings`` (writes refused while enabled and
        taken while disabled).
-   * - R4-3
+   * - R4-6
      - A host sync frame whose input paused for more than 8,192 ns inside the
        frame across a step gave a reading that mixed times from before and
        after the step.
@@ -284,7 +277,7 @@ and medium for a budget or a target that could not be met as planned.
        ``STEP``.
      - Top-level test ``sync_settings`` (a host sync frame paused across a
        time set, counted in ``SYNC_DROP_STEP``).
-   * - R4-4
+   * - R4-7
      - A double-bit error in a queue link discarded the rest of the queue but
        kept the discarded frames' admission charge and left their cells out
        of ``LOST_CELLS``. Repeated errors used up the share of the frames'
@@ -298,7 +291,7 @@ and medium for a budget or a target that could not be met as planned.
        is a core reset after the traffic has stopped.
      - Top-level test ``queue_ecc`` (the error repeated until the port's
        share would have been used up, forwarding and counters checked).
-   * - R4-5
+   * - R4-8
      - An entry that came due while the slot service still waited for the
        wire with the frame of the entry before it was withdrawn at its entry
        time and passed over, neither sent nor counted. Its frame stayed in
