@@ -38,7 +38,6 @@ the run.
        1,518-byte frames and a 64 and 9,216-byte mix, receive clocks up to
        100 ppm slower than transmit. No frame may be lost, and the frames
        offered less those lost must equal the frames in the captures.
-       100 ppm slower than transmit. No frame may be lost.
    * - ``throughput_random_long``, ``throughput_mix_long``
      - The same load for at least 1 ms per port and permutation (about
        86,000 random frames and 13,000 frames of the mix). Offered and
@@ -347,7 +346,7 @@ Coverage
 Verilator's line, branch and user coverage and runs every top-level test
 with it. The unit testbenches are built the same way and each of their
 configurations is run. The runs share the job slots of make (four when make
-runs alone), the tests of ``LONG_TESTS`` first, and ``verilator_coverage``
+runs alone), the tests of ``SLOW_TESTS`` first, and ``verilator_coverage``
 merges their data. Each test may run twice as long as its limit in
 ``make test``.
 
