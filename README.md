@@ -209,21 +209,27 @@ rows of the table were measured later than the hg_top row, on newer sources.
 
 ## Known issues
 
+The release is not 1.0: whole-design timing closure, the layout and the
+gate-level checks below are not done.
+
 | Item | Reason |
 |---|---|
-| `make synth` on the whole design | Failed setup by 336 ps on one high-fanout RAM read select in hg_mgmt (see the timing table). The select has since been replicated, but the whole design has not been synthesized again. |
-| `make pnr` | Not run. |
+| `make synth` on the whole design | WHOLE_SYNTH |
+| `make pnr` | PNR_STATUS |
+| Gate-level checks | GL_STATUS |
 | Hold at output ports | -21 ps (hg_top) and -26 ps (hg_mac) on flops that drive an output port directly, after synthesis with ideal clocks. Not repaired, because clock tree synthesis has not been run. |
-| `make formal` and `make coverage` in CI | Not part of `make ci`, because they would more than double its time. Both were run outside CI. |
-| Bounded proofs | The buffer conservation check reaches depth 29, the cuckoo check depth 32 with 16 key values, the TT overlap check depth 28 and the TT slot check depth 16. Only the guard arithmetic and the epoch properties are proved by k-induction. At depth 28 the overlap check's end-to-end property is not yet reachable (a depth-32 run passed once, in 17 minutes). Time steps, commits and table writes are outside the dispatch proofs. |
-| Commit point and long lower-class frames | The activation margin was raised to 12,288 ns so that a frame committed under the old bank's guard leaves the wire before the new bank's first entry (design review R3-1). No test places a jumbo frame at the commit point. |
-| Lower-class frames before a start | Frames committed before the schedule starts are not guarded, so an entry within about 7.4 us of the start can launch late (specified). |
-| Sync frames that start late | A sync frame counted `LATE_LAUNCH` carries the residence time of its launch time, so its correction is short by the lateness. |
-| Synchronization settings changes | For about 70 core cycles after a write of `SYNC_CYCLE_LEN` or `SYNC_CLOSE_DELAY`, records are checked against the old collection number. A host sync frame paused for more than 8 us inside the frame across a step can give a wrong reading. |
-| Reconfiguration races not tested | A stream write still running when `COMMIT` is performed, `ABORT` in the commit-point cycle, `VALIDATE` while an entry command is busy, and a frame arriving just before a boundary but reaching the core after it are covered by unit benches or a trial bench only, not by a top-level test. A stream record write that completes more than about 4 us after it starts (only under a lookup in every cycle) could land in a bank whose commit is already pending. |
-| Queue link double-bit errors | The discarded frames' cells and their admission charge are lost until the next core reset and are not included in `LOST_CELLS`, because the buffer cannot know them. Other copies of a multicast frame in the discarded queue keep its cells too. |
-| Area | The ingress ports keep their time snapshots and the per-frame FIFOs under 1,024 bits in flops. Register files are most of the area: 1,088 in the queue manager and 836 in the buffer manager. The areas are those of the PDK's fake register-file views. |
-| Mutants | Three survivors are waived with reasons in `dv/mutants/mutants.tsv`, one more than the requirements allow. M05 and M06 are believed equivalent but eqy reports their registers unequal. M43 (the TT walker's generation count on a reload) is believed to have no effect, because a reload happens at least 12,288 ns before the entry it affects is due, but no test or proof shows it. Row M26 left the table because the admission change removed its line. |
-| `make coverage` cover point | The egress `LATE_LAUNCH` kind is counted by no test since the egress wire estimate counts a launch-tagged frame down from its launch, so `make coverage` fails on that cover point. A test that makes a launch late on purpose is still needed. |
+| CI time on two cores | CI_TIME |
+| Bounded proofs | Buffer conservation passes to depth 32, the cuckoo move check to depth 28 (one insertion with a four-move path), the TT overlap check to depth 28 in the general environment and to depth 32 in a narrowed one (whole scenario reached at step 31), the TT slot checks to depth 18 and 16. Only the guard arithmetic and the epoch properties are proved by k-induction. The overlap check failed its induction step from unreachable states in which the walker's cursor lags time by many cycles, abc pdr ran 11 minutes undecided, and the buffer, cuckoo and slot proofs would need invariants over their RAMs that are not written. Each `.sby` file gives its reason. |
+| `reconfig_races` (known failure) | The lookup load the ports can produce (0.33 lookups per core cycle) never holds a `STREAM_WRITE` in progress until the `COMMIT` or `VALIDATE` written after it is performed (longest write 71 ns), so `WRITE_PENDING` and SLVERR for a stream write are reached only in the reconfiguration unit testbench. The entry-write refusal, `ABORT` at the commit point and the boundary epoch pass at the top level. |
+| SYNC_LATE_ROW |
+| Multicast frames with a discarded copy | A multicast frame whose only discarded copies (after a queue link double-bit error) belong to ports other than its lowest-numbered destination keeps its cells and admission charge until the next core reset, and neither `LOST_CELLS` nor `FREE_CELLS` shows them, because the copy's handle is lost with the link. No test covers this case. |
+| Lower-class frames across a step | Frames committed while the cycle position is invalid after a step, a time set or a cycle length change are not guarded, so an entry up to about 7.4 us after the position becomes valid can start late (counted `LATE_LAUNCH`; a sync frame is then cut). |
+| Late entries more than a cycle behind | An entry handled more than one cluster cycle after its time gets a launch time a whole number of cycles after its entry time. The frame still leaves at once and is counted late. |
+| Commit point seen late | `reconfig_races` found that an `ABORT` issued on the bus in the cycle in which synchronized time reaches the commit point still wins, and one issued a cycle later loses, so the controller appears to take the commit point at least 3 core cycles after synchronized time reaches it. The margin of 12,288 ns is not affected measurably, and the specification does not give the time base's pipeline delay. |
+| Peak buffer occupancy | No register gives it. `throughput_random_long` and `throughput_mix_long` report the lowest `FREE_CELLS` sampled about every 100 ns, a lower bound of the peak. |
+| Long throughput runs | `make test-long` (about 17 and 8 CPU minutes) is outside CI, and its figures were taken on the RTL before the queue link and late sync changes. |
+| Area | The ingress ports keep their time snapshots and the per-frame FIFOs under 1,024 bits in flops. Register files are most of the area: 1,088 in the queue manager and 836 in the buffer manager. The areas are those of the PDK's fake register-file views. The owned-cell counts added for queue link errors took one egress queue port from 5,396 to 25,119 cells (`make synth-unit UNIT=hg_queue_port`); the queue manager row of the timing table predates it. |
+| Mutants | Two survivors are waived with reasons in `dv/mutants/mutants.tsv`, the most the requirements allow. The M06 waiver states that the frame is dropped with the same count, but the mutant can change the last byte count of an oversize frame's last word at the MAC's output, so it is likely not equivalent at the module's outputs and may be killable by a test. M43 is not equivalent at the walker's outputs, and no test shows the difference. Row M26 left the table because the admission change removed its line. |
 | Coverage exclusions | Function bodies that return from inside an `if` or `case` are excluded, because Verilator 5.052 counts none of their arms, so misses inside them are hidden. |
-| File size | `hg_top.sv` has about 820 lines of instances and wiring, and `hg_ingress_port.sv` about 620 lines of logic, above the 600-line guide. |
+| File size | `hg_top.sv` has about 900 lines of instances and wiring, above the 600-line guide. |
+| Wall-clock limits under load | On a machine loaded far beyond its cores, `tt_guard`, `tt_accuracy`, `sync_faulty`, `sync_coldstart` and `reconfig_target` overran the 600 s limit of `make test` and passed with a longer one. `make ci` runs no more jobs than cores. |
