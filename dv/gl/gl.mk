@@ -5,7 +5,7 @@ GL_NETLIST := $(GL_WORK)/results/asap7/hg_top/base/1_2_yosys.v
 GL_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GL_TIMEOUT ?= 7200
 
-.PHONY: gl gl-rtl gl-synth
+.PHONY: gl gl-rtl gl-synth gl-timing
 
 # the testbench against the RTL at the same sizes, to separate testbench
 # faults from netlist faults
@@ -20,6 +20,11 @@ gl-rtl:
 
 gl-synth:
 	$(HG_ORFS) WORK_HOME=$(GL_WORK) UNIT= HG_PARAMS="$(subst =, ,$(GL_SIZES))" synth
+
+# the reduced netlist timed like make synth, for the paths between units
+gl-timing: gl-synth
+	$(HG_ORFS) WORK_HOME=$(GL_WORK) UNIT= HG_PARAMS="$(subst =, ,$(GL_SIZES))" $(HG_TIMING) \
+	  RUN_LOG_NAME_STEM=1_3_timing
 
 # the netlist starts from X in every flop and macro line
 gl: gl-synth
