@@ -214,3 +214,8 @@ cells route in an hour on an unloaded machine, and 60,000 cells need about
 18 GB, so `PNR_UNITS` holds the MAC, the time base and a dispatcher, the
 smallest units that cover the XGMII clocks, the crossings and the
 register-file macros.
+
+`make pnr` and `make gl` have not yet completed a run. The first layout of
+`hg_mac` took more than two hours up to detailed routing on a loaded
+machine, and the reduced `hg_top` of `make gl` has 523,998 cells after
+synthesis (98,871 um2).
