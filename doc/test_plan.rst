@@ -251,12 +251,15 @@ the run.
        and back by 3 ms. The forwarded correction equals the received one
        plus the residence time within 6.4 ns.
    * - ``sync_late_launch``
-     - A 9,212-byte BE frame on the wire of port 2 when the schedule starts,
-       ahead of the entries of a TT sync frame and a TT frame. The sync frame
+     - Port 2 carries the entries of a TT sync frame and a TT frame in a
+       50 us cycle. A 9,212-byte BE frame is committed under the guard of each
+       entry, and a ``TIME_SET`` about 1 us into the BE frame brings the entry
+       3 us ahead, so the frame finds the transmitter busy. The sync frame
        leaves as start, preamble, SFD and error character and counts as
-       ``LATE_LAUNCH`` and ``SYNC_LATE``, the TT frame is sent whole and late
-       and counts as ``LATE_LAUNCH`` and ``SENT``. In the next cycle both
-       leave on time, with the sync residence time checked.
+       ``LATE_LAUNCH`` (0 bytes) and ``SYNC_LATE`` (stored length), the TT
+       frame is sent whole once the wire is free and counts as
+       ``LATE_LAUNCH`` and ``SENT``. In the next cycle both leave on time,
+       with the sync residence time checked.
    * - ``sync_settings``
      - Writes of ``SYNC_CYCLE_LEN`` and ``SYNC_CLOSE_DELAY`` refused while
        synchronization is enabled, the closes and the open collection still

@@ -158,27 +158,46 @@ class hg_egress_tests;
     tests.check_link_errors();
   endtask
 
-  // A 9,212-byte BE frame is committed while the schedule is stopped, and the
-  // schedule starts while it is on the wire of port 2, ahead of a TT sync
-  // frame's entry and a plain TT frame's entry. One cycle later the same
-  // entries find the wire free.
+  // A 9,212-byte BE frame goes out on port 2, guarded against the next entry,
+  // and a TIME_SET about 1 us into it brings that entry to 3 us ahead.
+  task set_behind_jumbo(hg_tt_tests cases, real send_ns, real idle_ns, real set_ns);
+    cases.send_tt_at(0, env.make_frame(stream_mac(702), 0, 9212), send_ns);
+    cases.wait_ns(idle_ns);
+    while (env.monitors[2].state != hg_xgmii_monitor::Data || env.monitors[2].bytes.size() < 1000) begin
+      if (cases.sched.now_ns() > idle_ns + 8000.0) begin
+        tb_error($sformatf("the BE frame sent at %.0f ns is not on port 2 by %.0f ns, no time set",
+                           send_ns, cases.sched.now_ns()));
+        return;
+      end
+      @(posedge ctrl_vif.clk_tx);
+    end
+    #(200000.0);
+    cases.tt.advance_all(cases.sched.now_ns());
+    if (cases.tt.trace)
+      $display("tt: time set from %.1f to %.1f ns", cases.sched.now_ns(), set_ns);
+    set_switch_time(longint'(set_ns));
+
+    // no entry is near the end of the seek, so its exact time does not matter
+    cases.tt.seek(set_ns + 200.0);
+  endtask
+
+  // Port 2 carries the entries of a TT sync frame and of a plain TT frame. In
+  // the first cycle, each entry is brought forward by a TIME_SET while a
+  // 9,212-byte BE frame committed under the old time is on the wire, so both
+  // frames find the transmitter busy. One cycle later they leave on time.
   task run_sync_late_launch();
     hg_tt_tests cases = new(tests);
     hg_tt_model tt = cases.tt;
     int streams[$] = '{700, 701, 702};
     longint first_cycle;
     real base;
-    real entries[2] = '{24000.0, 26000.0};
-    int second_late;
-    int second_ns;
+    real entries[2] = '{24000.0, 44000.0};
     hg_counter_t counter;
+    hg_counter_t sent;
+    string late_text;
 
-    // the TT frame's entry can be moved past the end of the BE frame (about 27.4 us)
-    if ($value$plusargs("SECOND_ENTRY_NS=%d", second_ns)) entries[1] = real'(second_ns);
-    second_late = entries[1] < 27000.0 ? 1 : 0;
-    cases.setup(100000);
+    cases.setup(50000);
     tt.check_sync = 1'b1;
-
     cases.sched.add_tt_stream(0, 700, 9'h004, 1522, 2000, 15000, stream_mac(700));
     cases.sched.add_tt_stream(0, 701, 9'h004, 1522, 2000, 15000, stream_mac(701));
     env.api.add_stream(stream_mac(702), 12'd1, 702, 0, 9'h004);
@@ -187,54 +206,69 @@ class hg_egress_tests;
     cases.sched.load_tables(0);
     cases.sched.validate_and_compare(0);
 
-    // late cycle: both TT frames in their slots, the jumbo frame on the wire at the start
+    // started well ahead of the activation margin, so the start passes no entry
     first_cycle = tt.cycle_of(cases.sched.now_ns()) + 1;
     base = cases.cycle_start(first_cycle);
+    cases.sched.start(0, base + 1000.0);
+
+    // late cycle: the BE frames reach port 2 about 10.5 and 29.5 us into it, each
+    // guarded against an entry 6 us or more after its end
     cases.send_tt_at(1, cases.sync_frame(stream_mac(700), 1, 90, 64'h0000_0123_4567_0000),
                      base + 5000.0);
     cases.send_tt_at(3, env.make_frame(stream_mac(701), 3, 300), base + 6000.0);
-    cases.send_tt_at(0, env.make_frame(stream_mac(702), 0, 9212), base + 12000.0);
-    cases.sched.start(0, base + 22000.0);
+    set_behind_jumbo(cases, base + 3000.0, base + 8000.0, base + entries[0] - 3000.0);
+    set_behind_jumbo(cases, base + 22000.0, base + 29000.0, base + entries[1] - 3500.0);
 
     // next cycle: the same entries with the wire free
     base = cases.cycle_start(first_cycle + 1);
     cases.send_tt_at(1, cases.sync_frame(stream_mac(700), 1, 90, 64'h0000_0123_4567_0000),
                      base + 5000.0);
     cases.send_tt_at(3, env.make_frame(stream_mac(701), 3, 300), base + 6000.0);
-    cases.sched.stop(base + 60000.0);
+    cases.sched.stop(base + 47000.0);
     cases.stop_feeds();
     cases.finish(streams);
     tests.check_link_errors();
 
-    env.api.read_counter(1, EgressKinds * 2 + KindLateLaunch, counter);
-    if (counter.frames != 1 + second_late)
-      tb_error($sformatf("port 2 LATE_LAUNCH %0d, expected %0d", counter.frames, 1 + second_late));
-    env.api.read_counter(1, EgressKinds * 2 + KindSyncLate, counter);
-    if (counter.frames != 1) tb_error($sformatf("port 2 SYNC_LATE %0d, expected 1", counter.frames));
-    if (tt.late_by[2].size() != 1 + second_late || !tt.late_was_sync[2][0])
-      tb_error($sformatf("%0d late starts on port 2, expected the sync frame first",
+    // both starts late, the sync frame's first, and the counts as the model has them
+    if (tt.late_by[2].size() != 2 || !tt.late_was_sync[2][0] || tt.late_was_sync[2][1])
+      tb_error($sformatf("%0d late starts on port 2, expected the sync frame and then the TT frame",
                          tt.late_by[2].size()));
-    else
-      tests.results = $sformatf(
-          {
-            "port 2 after a start behind a 9,212-byte BE frame: sync frame due at %.0f ns ",
-            "replaced by start, preamble, SFD and error character %.1f ns late, TT frame due at ",
-            "%.0f ns sent whole %.1f ns late, LATE_LAUNCH %0d, SYNC_LATE %0d (%0d bytes); next cycle ",
-            "%0d TT frames on time (worst %.2f/%.2f ns), sync residence checked %0d, worst error %.2f ns"
-          },
-          entries[0],
-          tt.late_by[2][0],
-          entries[1],
-          second_late ? tt.late_by[2][1] : 0.0,
-          tt.late_launch[2].frames,
-          tt.sync_late[2].frames,
-          tt.sync_late[2].bytes,
-          tt.launched[2],
-          tt.worst_early[2],
-          tt.worst_late[2],
-          tt.sync_checked,
-          tt.worst_residence
-      );
+    env.api.read_counter(1, EgressKinds * 2 + KindLateLaunch, counter);
+    if (counter.frames != tt.late_launch[2].frames || counter.bytes != 0)
+      tb_error($sformatf("port 2 LATE_LAUNCH %0d (%0d bytes), expected %0d (0 bytes)",
+                         counter.frames, counter.bytes, tt.late_launch[2].frames));
+    env.api.read_counter(1, EgressKinds * 2 + KindSyncLate, counter);
+    if (counter.frames != tt.sync_late[2].frames || counter.bytes != tt.sync_late[2].bytes)
+      tb_error($sformatf("port 2 SYNC_LATE %0d (%0d bytes), expected %0d (%0d bytes)",
+                         counter.frames, counter.bytes, tt.sync_late[2].frames,
+                         tt.sync_late[2].bytes));
+    env.api.read_counter(1, EgressKinds * 2 + KindSent, sent);
+    if (sent.frames != env.model.egress_count[2][KindSent].frames)
+      tb_error($sformatf("port 2 SENT %0d, expected %0d", sent.frames,
+                         env.model.egress_count[2][KindSent].frames));
+    late_text = tt.late_by[2].size() == 2
+        ? $sformatf("%.1f and %.1f ns", tt.late_by[2][0], tt.late_by[2][1]) : "none";
+    tests.results = $sformatf(
+        {
+          "port 2 entries at %.0f and %.0f ns brought forward by TIME_SET behind 9,212-byte BE ",
+          "frames: sync frame replaced by start, preamble, SFD and error character and TT frame ",
+          "sent whole, late by %s, LATE_LAUNCH %0d, SYNC_LATE %0d (%0d bytes), SENT %0d; next ",
+          "cycle %0d TT frames on time (worst %.2f/%.2f ns), sync residence checked %0d, worst ",
+          "error %.2f ns"
+        },
+        entries[0],
+        entries[1],
+        late_text,
+        tt.late_launch[2].frames,
+        tt.sync_late[2].frames,
+        tt.sync_late[2].bytes,
+        sent.frames,
+        tt.launched[2],
+        tt.worst_early[2],
+        tt.worst_late[2],
+        tt.sync_checked,
+        tt.worst_residence
+    );
   endtask
 
   task wait_switch(real at_ns);
