@@ -163,7 +163,8 @@ class hg_egress_tests;
   task set_behind_jumbo(hg_tt_tests cases, real send_ns, real idle_ns, real set_ns);
     cases.send_tt_at(0, env.make_frame(stream_mac(702), 0, 9212), send_ns);
     cases.wait_ns(idle_ns);
-    while (env.monitors[2].state != hg_xgmii_monitor::Data || env.monitors[2].bytes.size() < 1000) begin
+    while (env.monitors[2].state != hg_xgmii_monitor::Data
+           || env.monitors[2].bytes.size() < 1000) begin
       if (cases.sched.now_ns() > idle_ns + 8000.0) begin
         tb_error($sformatf("the BE frame sent at %.0f ns is not on port 2 by %.0f ns, no time set",
                            send_ns, cases.sched.now_ns()));
