@@ -220,7 +220,7 @@ host output) is never late.
 A launch is late when the transmitter is still busy at the launch time with
 a frame that no guard held back, for example at an entry within the longest
 frame time after a time step or set (see Steps, sets and cycle length changes
-in the schedule specification).
+under Time-triggered dispatch).
 
 The fetch latency is at most 160 ns. It is measured from the core cycle in
 which an idle egress port accepts a frame from its dispatcher to the start
