@@ -358,7 +358,8 @@ class model;
           queue_index: hg_queue_t'(rec.rec.tclass),
           handle: rec.chain.head,
           length: rec.length,
-          is_sync: rec.is_sync
+          is_sync: rec.is_sync,
+          in_port: rec.port
       };
       if (seen.handle != rec.chain.head || seen.desc != want) begin
         error($sformatf(
