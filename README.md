@@ -229,7 +229,7 @@ gate-level checks below are not done.
 | Peak buffer occupancy | No register gives it. `throughput_random_long` and `throughput_mix_long` report the lowest `FREE_CELLS` sampled about every 100 ns, a lower bound of the peak. |
 | Long throughput runs | `make test-long` (about 17 and 8 CPU minutes) is outside CI, and its figures were taken on the RTL before the queue link and late sync changes. |
 | Area | The ingress ports keep their time snapshots and the per-frame FIFOs under 1,024 bits in flops. Register files are most of the area: 1,088 in the queue manager and 836 in the buffer manager. The areas are those of the PDK's fake register-file views. The owned-cell counts added for queue link errors took one egress queue port from 5,396 to 25,119 cells (`make synth-unit UNIT=hg_queue_port`); the queue manager row of the timing table predates it. |
-| Mutants | Two survivors are waived with reasons in `dv/mutants/mutants.tsv`, the most the requirements allow. The M06 waiver states that the frame is dropped with the same count, but the mutant can change the last byte count of an oversize frame's last word at the MAC's output, so it is likely not equivalent at the module's outputs and may be killable by a test. M43 is not equivalent at the walker's outputs, and no test shows the difference. Row M26 left the table because the admission change removed its line. |
+| Mutants | Two survivors are waived with reasons in `dv/mutants/mutants.tsv`, the most the requirements allow. M06 (the receive cap flag) is believed equivalent: a side-by-side simulation of 381 end words, 108 of them oversize, showed no output difference, and a miter proof by k-induction passed outside the repository, but the runner's own miter proof fails because the receiver's unreset data registers start different in the two copies. M43 (the walker's generation count on a reload) is not equivalent at the walker's outputs, and no test shows the difference. Row M26 left the table because the admission change removed its line. |
 | Coverage exclusions | Function bodies that return from inside an `if` or `case` are excluded, because Verilator 5.052 counts none of their arms, so misses inside them are hidden. |
 | File size | `hg_top.sv` has about 900 lines of instances and wiring, above the 600-line guide. |
 | Wall-clock limits under load | On a machine loaded far beyond its cores, `tt_guard`, `tt_accuracy`, `sync_faulty`, `sync_coldstart` and `reconfig_target` overran the 600 s limit of `make test` and passed with a longer one. `make ci` runs no more jobs than cores. |
