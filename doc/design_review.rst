@@ -310,3 +310,20 @@ and medium for a budget or a target that could not be met as planned.
        cycle and more than two cycles behind, outcomes and launch times
        against the model). ``a_entry_held`` also checks that the stream and
        target cycle stay stable.
+   * - R4-9
+     - After a time set left synchronized and continuous time with different
+       fractions of a ns, the table walker's continuous time of the next
+       entry alternated by 1 ns from one evaluation to the next. Each change
+       restarted the settling of the guard limit, so no lower-class frame
+       was committed while the schedule ran. A 9,212-byte BE frame that
+       fitted its gap on a port with a late TT sync frame stayed queued for
+       more than 400 us.
+     - high
+     - The walker keeps the guard time of an entry and moves it only when
+       the newest result is earlier, or more than 1 ns later, keeping the
+       result at most 1 ns after it. The table walker assertion
+       ``a_next_time_steady`` checks that the held time of an entry moves at
+       most once in 16 cycles. The rule is stated under Lower classes and
+       the guard.
+     - Top-level test ``sync_late_launch`` (the BE frame after the time sets
+       committed in its gap).

@@ -150,9 +150,14 @@ A lower-class frame is committed only if S + W(len) + G + E is not later than
 T_next. S may be up to 24 ns later than stated above, because the projection
 reads time a few cycles old, and it may be earlier when the dispatcher can
 bound the egress port's backlog more tightly, but it is never earlier than the
-true start of the frame on the wire. A frame that does not fit waits, and no
-frame of another queue is sent in its place. A lower-class sync frame gets the
-launch time S, which the guard already covers.
+true start of the frame on the wire. T_next is carried into continuous time to
+the whole ns. When the fractions of synchronized and continuous time differ,
+after a time set or while the rate is corrected, this image can alternate
+between two adjacent values. The dispatcher then keeps the earlier one and
+moves it only when T_next moves by more than 1 ns, so the guard may be up to 1
+ns stricter, and the rounding alone never holds lower classes back. A frame
+that does not fit waits, and no frame of another queue is sent in its place. A
+lower-class sync frame gets the launch time S, which the guard already covers.
 
 An entry is resolved when its frame is committed to the egress port, and P then
 becomes T + W(len) + G with the TT frame's length, so the TT frame's own wire

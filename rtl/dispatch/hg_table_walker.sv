@@ -105,6 +105,12 @@ module hg_table_walker
   candidate_t             loaded_q;
   logic                   next_known_q;
   logic            [31:0] next_time_q;
+  logic                   next_check_q;
+  logic            [31:0] next_shift_q;
+  logic            [31:0] next_result_q;
+  logic            [31:0] next_below_q;
+  logic                   next_earlier;
+  logic                   next_later;
 
   // start limit, the cycle position of the start plus the margin
   logic                   fresh_q;
@@ -501,12 +507,40 @@ module hg_table_walker
 
       if (gen_d != gen_q) begin
         next_known_q <= 1'b0;
-      end else if (state_q == WALK_RUN && result) begin
+      end else if (state_q == WALK_RUN && result && !next_known_q) begin
         next_known_q <= 1'b1;
         next_time_q  <= result_time_q;
+      end else if (next_earlier) begin
+        next_time_q <= next_result_q;
+      end else if (next_later) begin
+        next_time_q <= next_below_q;
       end
     end
   end
+
+  // The continuous time of an entry comes from synchronized and continuous
+  // time to the whole ns. After a set, or while the rate is corrected, their
+  // fractions differ, so the result of one entry can flip by 1 ns from pass
+  // to pass. Every change of the guard time holds lower classes for a few
+  // cycles, so the held time only moves to keep the newest result at most
+  // 1 ns after it. The guard may then be 1 ns stricter than the result.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_check_q  <= 1'b0;
+      next_shift_q  <= '0;
+      next_result_q <= '0;
+      next_below_q  <= '0;
+    end else begin
+      next_check_q  <= state_q == WALK_RUN && result && next_known_q && gen_d == gen_q
+                    && !next_earlier && !next_later;
+      next_shift_q  <= result_time_q - next_time_q;
+      next_result_q <= result_time_q;
+      next_below_q  <= result_time_q - 32'd1;
+    end
+  end
+
+  assign next_earlier = next_check_q && next_shift_q[31];
+  assign next_later   = next_check_q && !next_shift_q[31] && next_shift_q > 32'd1;
 
   // start limit, brought into the cycle by one subtraction per core cycle
   logic                     seek_begins;
@@ -579,5 +613,35 @@ module hg_table_walker
   `HG_ASSERT(a_hand_over_in_lead, clk_i, rst_ni, hand_over |-> $signed
                                                  (entry_time_o - timebus_i.continuous_ns[31:0])
                                                  <= $signed(32'(HG_DISPATCH_LEAD_NS)))
+
+`ifndef SYNTHESIS
+  // the held guard time of one entry moves seldom, or the guard never settles
+  localparam int unsigned STEADY_CYCLES = 16;
+
+  logic                             steady_known_q;
+  logic [                     31:0] steady_time_q;
+  logic [$clog2(STEADY_CYCLES)-1:0] steady_quiet_q;
+  logic                             steady_move;
+
+  assign steady_move = steady_known_q && next_known_q && next_time_q != steady_time_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      steady_known_q <= 1'b0;
+      steady_time_q  <= '0;
+      steady_quiet_q <= '0;
+    end else begin
+      steady_known_q <= next_known_q;
+      steady_time_q  <= next_time_q;
+      if (steady_move) begin
+        steady_quiet_q <= '1;
+      end else if (steady_quiet_q != '0) begin
+        steady_quiet_q <= steady_quiet_q - 1'b1;
+      end
+    end
+  end
+
+  `HG_INVARIANT(a_next_time_steady, clk_i, rst_ni, !steady_move || steady_quiet_q == '0)
+`endif
 
 endmodule
