@@ -156,15 +156,20 @@ corner. Targets are the requirements'.
 | RTL lines and branches run by all tests, and the test plan's cover points | 90% of lines and of branches, every cover point | 98.4% of lines, 97.8% of branches, 40 of 41 cover points (`LATE_LAUNCH` is never counted) | `make coverage` |
 
 Proofs from `make formal` (SymbiYosys), each at the reduced size given in
-its `.sby` file. The whole target passed on the final sources in 25 minutes:
+its `.sby` file, one make target per task (`make formal-<task>`). Every task
+passed in `make ci` on the final sources (FORMAL_TIME):
 
 | Property | Result |
 |---|---|
-| Cell and reference-count conservation (buffer) | bounded, passes to depth 29 |
-| A cuckoo move never hides a present key | bounded, passes to depth 32 (13 minutes) |
+| Cell and reference-count conservation (buffer) | bounded, passes to depth 32; its covers are reached by step 30 |
+| A cuckoo move never hides a present key | bounded, passes to depth 28, the length of one insertion with a four-move path; covers reach a moved key looked up (step 12) and a four-move insertion (step 24) |
 | Epoch atomicity across ports, a pending commit always activates | proved by k-induction at depth 12, two ports |
-| No lower-class frame overlaps a TT slot | guard arithmetic proved by k-induction; the overlap property on one dispatcher with 8-entry tables bounded, passes to depth 28 (to depth 20 with the dispatcher's own invariants) |
+| No lower-class frame overlaps a TT slot | guard arithmetic proved by k-induction; the overlap property on one dispatcher with 8-entry tables bounded, passes to depth 28 in the general environment, to depth 32 in a narrowed one (one RC queue, a 1,024 ns cycle with two entries) and to depth 20 with the dispatcher's own invariants; the cover reaches a lower-class frame committed and ended on the wire ahead of an entry at step 31 |
 | Every admitted TT frame sent in its slot or counted late within one cycle | bounded, passes to depth 18 (slot pipeline) and depth 16 (slot pipeline and slot service, two streams) |
+
+Each property also runs as concurrent SVA in every top-level test
+(`dv/tb/hg_tb_buffer_check.sv`, `hg_tb_cuckoo_check.sv`,
+`hg_tb_epoch_check.sv`, `hg_tb_guard_check.sv` and `hg_tb_slot_check.sv`).
 
 Worst slack per unit after synthesis and pre-placement buffering, every unit
 at its production size (`make synth-unit UNIT=<unit>`). Setup is timed at the
@@ -214,16 +219,15 @@ gate-level checks below are not done.
 
 | Item | Reason |
 |---|---|
-| `make synth` on the whole design | WHOLE_SYNTH |
-| `make pnr` | PNR_STATUS |
-| Gate-level checks | GL_STATUS |
+| `make synth` on the whole design | Not closed. A run on the sources before the release changes of this version (the queue link counts, the late sync cut, the start seek and the walker hold) synthesized the whole design at production size to 997,371 cells and 812,150 um2 in about 2.5 hours on a loaded machine, and its timing step had not ended when this was written, so no whole-design slack is known. The reduced configuration of the gate-level targets (two ports, 512 cells, 16 streams, 8 buckets, 16 entries, 523,998 cells) fails setup at the slow corner by 85.8 ps after pre-placement buffering (total -38.3 ns, `make gl-timing`), on the path from `return_repeated_q` through the return arithmetic of `hg_buffer_admission` to the 648 bits of its reserved-share counts. The fix (a registered return step) is not made. |
+| `make pnr` | Not passed. `make pnr` lays out `hg_mac`, `hg_time_base` and `hg_dispatch` one at a time from the one `config.mk` and SDC and checks each with `syn/check_layout.py`. The first attempt, `hg_mac`, reached the sixth stubborn-tile iteration of detailed routing after about 2 h 40 min on a loaded machine and was stopped; after global routing it showed setup +673.6 ps and hold +12.6 ps. The other units were not started. `hg_top` is 524,000 cells even at reduced sizes, because most units do not shrink with the size parameters, so it is not laid out whole. |
+| Gate-level checks | Not passed. `make gl-rtl` (the gate-level forwarding testbench in `dv/gl` on the RTL at the reduced sizes) passes: 5 of 5 frames checked against bytes and FCS computed in the testbench, the unknown-address frame dropped, every control output known from reset release. `make gl` (the same on the synthesized netlist in Icarus, from unknown values) compiled but gave no result in 35 minutes and was stopped. The top-level testbench of `dv/tb` needs eight ports and classes, so the netlist runs this smaller testbench. |
 | Hold at output ports | -21 ps (hg_top) and -26 ps (hg_mac) on flops that drive an output port directly, after synthesis with ideal clocks. Not repaired, because clock tree synthesis has not been run. |
 | CI time on two cores | CI_TIME |
 | Bounded proofs | Buffer conservation passes to depth 32, the cuckoo move check to depth 28 (one insertion with a four-move path), the TT overlap check to depth 28 in the general environment and to depth 32 in a narrowed one (whole scenario reached at step 31), the TT slot checks to depth 18 and 16. Only the guard arithmetic and the epoch properties are proved by k-induction. The overlap check failed its induction step from unreachable states in which the walker's cursor lags time by many cycles, abc pdr ran 11 minutes undecided, and the buffer, cuckoo and slot proofs would need invariants over their RAMs that are not written. Each `.sby` file gives its reason. |
 | `reconfig_races` (known failure) | The lookup load the ports can produce (0.33 lookups per core cycle) never holds a `STREAM_WRITE` in progress until the `COMMIT` or `VALIDATE` written after it is performed (longest write 71 ns), so `WRITE_PENDING` and SLVERR for a stream write are reached only in the reconfiguration unit testbench. The entry-write refusal, `ABORT` at the commit point and the boundary epoch pass at the top level. |
-| SYNC_LATE_ROW |
 | Multicast frames with a discarded copy | A multicast frame whose only discarded copies (after a queue link double-bit error) belong to ports other than its lowest-numbered destination keeps its cells and admission charge until the next core reset, and neither `LOST_CELLS` nor `FREE_CELLS` shows them, because the copy's handle is lost with the link. No test covers this case. |
-| Lower-class frames across a step | Frames committed while the cycle position is invalid after a step, a time set or a cycle length change are not guarded, so an entry up to about 7.4 us after the position becomes valid can start late (counted `LATE_LAUNCH`; a sync frame is then cut). |
+| Lower-class frames across a step | Frames committed while the cycle position is invalid after a step, a time set or a cycle length change are not guarded, so an entry up to about 7.4 us after the position becomes valid can start late (counted `LATE_LAUNCH`; a sync frame is then cut, as `sync_late_launch` shows). After a time set, or while the rate is corrected, the guard can be up to 1 ns stricter than its written rule (specified). |
 | Late entries more than a cycle behind | An entry handled more than one cluster cycle after its time gets a launch time a whole number of cycles after its entry time. The frame still leaves at once and is counted late. |
 | Commit point seen late | `reconfig_races` found that an `ABORT` issued on the bus in the cycle in which synchronized time reaches the commit point still wins, and one issued a cycle later loses, so the controller appears to take the commit point at least 3 core cycles after synchronized time reaches it. The margin of 12,288 ns is not affected measurably, and the specification does not give the time base's pipeline delay. |
 | Peak buffer occupancy | No register gives it. `throughput_random_long` and `throughput_mix_long` report the lowest `FREE_CELLS` sampled about every 100 ns, a lower bound of the peak. |
