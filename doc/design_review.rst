@@ -304,9 +304,9 @@ and medium for a budget or a target that could not be met as planned.
        handled more than one cycle after its time gets a launch time a whole
        number of cycles later, which has also passed, so no launch time can
        wrap. The rule is stated under Entry time and the dispatch lead.
-     - Top-level test ``sync_late_launch``, run on the start behaviour before
-       R4-3 (with the start margin its entries are passed over, see the known
-       failures). Dispatch unit test ``late_hold`` (entries held within a
+     - Top-level test ``sync_late_launch`` (a TT sync frame and a TT frame
+       made late by time sets, both handled in order). Dispatch unit test
+       ``late_hold`` (entries held within a
        cycle and more than two cycles behind, outcomes and launch times
        against the model). ``a_entry_held`` also checks that the stream and
        target cycle stay stable.
