@@ -101,63 +101,55 @@ there are cores. The test verdicts of `make ci` come from the coverage run,
 which builds the testbench once with assertions and coverage on and runs
 every top-level test and unit testbench once. A failure, crash or time-out
 in that run fails the test target, as in `make test`, which is still there
-on its own. The proof tasks are the targets in `FORMAL_TARGETS` (`formal`,
-the whole list in one job, until each task has a target of its own). Every
-target's log is kept in `build/ci`, and the run ends with a table of each
-target's result and wall time.
+on its own. Each proof task is a target of its own (`make formal-<task>`,
+all of them by `make formal`), longest first. The mutant rows of one
+testbench are built together in a copy of the tree, each mutated line
+selected at run time by `+MUTANT=<n>` (see the test plan), because a
+mutated line changes the variables in Verilator's one model header and no
+object file of a per-row build is found again in ccache. Every target's
+log is kept in `build/ci`, and the run ends with a table of each target's
+result and wall time.
 
-| Target | What it does | CPU time |
+| Target | What it does | Wall time in `make ci` |
 |---|---|---|
-| `make lint` | Verilator `-Wall` and slang on `hg_top` | 0.5 min, measured |
-| `make elab` | Yosys reads the design and rejects latches, loops and bad nets | 0.8 min, measured |
-| `make test` | Unit testbenches and every top-level test | about 70 min, estimated; not run by `make ci` |
-| `make coverage` | Line and branch coverage of `rtl/` over every test, and the test plan's cover points; in `make ci` also the test verdicts | about 85 min, estimated |
-| `make formal` | SymbiYosys proofs | about 25 min, from the last full run |
-| `make mutants` | Planted one-line faults, each run against its test | about 50 min, estimated |
-| `make synth`, `make synth-unit UNIT=<unit>` | OpenROAD flow synthesis and timing, whole design or one unit | not in `make ci` |
+| `make lint` | Verilator `-Wall` and slang on `hg_top` | 0:44 |
+| `make elab` | Yosys reads the design and rejects latches, loops and bad nets | 1:46 |
+| `make test` | Unit testbenches and every top-level test | in `make ci` taken from the coverage run |
+| `make coverage` | Line and branch coverage of `rtl/` over every test, and the test plan's cover points; in `make ci` also the test verdicts | 32:37, of which 15:01 builds the testbench |
+| `make formal` | SymbiYosys proofs, 17 tasks | 0:02 to 10:53 per task |
+| `make mutants` | Planted one-line faults, each run against its test | 19:05 |
+| `make test-long` | The long throughput runs, outside CI | about 17 and 8 CPU minutes |
+| `make synth`, `make synth-unit UNIT=<unit>`, `make pnr`, `make gl-rtl`, `make gl` | Synthesis and timing, layout and gate-level tests (see `syn/README.md`) | outside CI |
 
-The figures were taken on an 8-core machine that was shared with other
-work (a load of about 25), so CPU time (user and system) was measured
-instead of wall time, and only in parts. One build of the top-level
-testbench takes 9 to 10 CPU minutes, almost all of it in the C++ compiler.
-A mutated line changes the variables Verilator declares in the model's one
-header, so no object file of a mutant's build is found in ccache (3 hits
-in 159 compiles for M43). This is why the rows of one testbench are built
-together behind the `+MUTANT` switch (see the test plan), which takes the
-mutants from one build per row to one per testbench. The unit testbenches
-take 12 CPU minutes to build and run, and the top-level tests about 50, of
-which `sync_target` alone takes 12. A coverage build of a unit testbench
-costs about 1.45 times its plain build. The coverage and mutant totals
-above are estimates from these parts, 37 of the 38 tests having been timed,
-and neither the whole `make ci` nor `bash .ci/run` was run. From them
-`make ci` needs about 160 CPU minutes. On 8 cores that is about 30 minutes,
-bounded by the proof list, which runs as one job of about 25 minutes until
-its tasks are split. On 2 cores it is an estimated 85 minutes.
+The whole `bash .ci/run` took 32:47 on an 8-core machine that was also
+running a synthesis, with 221 CPU minutes in all (see the known issues for
+2 cores).
 
 ## Measured results
 
-Figures come from `make test` on seed 1 (the results line of each named test),
+Figures come from the test run of `make ci` on seed 1 (the results line of each named test, the same as `make test-<name>`),
 from `make coverage`, `make mutants` and from `make synth-unit` at the slow
 corner. Targets are the requirements'.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| TT start at the XGMII against its scheduled time, 3,000 TT frames on all ports with BE at line rate, core clock 100 ppm off | within 6.4 ns | -4.71 to +0.71 ns | `make test-tt_accuracy` |
+| TT start at the XGMII against its scheduled time, 2,984 TT frames on all ports with BE at line rate, core clock 100 ppm off | within 6.4 ns | -4.71 to +0.73 ns | `make test-tt_accuracy` |
 | Switch time against the correct masters' midpoint from the tenth 50 us integration cycle, four masters at up to 100 ppm and one faulty | within 20 ns | worst -5.9 ns over 110 cycles | `make test-sync_target` |
-| Reconfiguration, 20 commits among three schedules under full load | no TT frame of a shared stream lost, duplicated or outside its window | 308 frames sent, 0 lost, 0 unexpected, 0 away from their entry time | `make test-reconfig_target` |
+| Reconfiguration, 20 commits among three schedules under full load | no TT frame of a shared stream lost, duplicated or outside its window | 308 frames of shared streams sent, 0 lost, 0 unexpected, 0 away from their entry time; 14,090 BE frames offered, 13,965 forwarded | `make test-reconfig_target` |
 | Best-effort loss at full load, random 64 to 1,518-byte frames | none lost | 0 of 1,734 frames lost, 9.69 to 9.80 Gb/s per port | `make test-throughput_random` |
 | Best-effort loss at full load, 64 and 9,216-byte mix | none lost | 0 of 512 frames lost, 9.84 to 9.97 Gb/s per port | `make test-throughput_mix` |
+| Best-effort loss at full load for at least 1 ms per permutation, random 64 to 1,518-byte and 64 and 9,216-byte frames | none lost | 0 of 86,087 and 0 of 12,951 frames lost, peak occupancy at least 255 and 2,200 cells (RTL before the queue link and late sync changes) | `make test-long` |
 | 64-byte frames on all eight ports | line rate | 14.865 to 14.881 Mframes/s per port, none lost | `make test-line_rate_64` |
 | 69-byte frames on all eight ports | line rate | 14.032 to 14.046 Mframes/s per port, none lost | `make test-line_rate_69` |
 | Ingress timestamp error, links drifting by ppm | within 5.2 ns | +0.79 to +3.08 ns | `make test-timestamps` |
-| Residence time added to forwarded sync frames under load, time set while queued | within 6.4 ns | worst +3.14 ns | `make test-sync_residence` |
+| Residence time added to forwarded sync frames under load, time set while queued | within 6.4 ns | worst 2.65 ns | `make test-sync_residence` |
 | Core clock, post-synthesis, per unit | 575 MHz | see the timing table below | `make synth-unit UNIT=...` |
 | Planted one-line faults caught | 30, at most two waived | 43 rows: 39 killed, 2 proved equivalent (M07 by eqy, M05 at its outputs by a miter), 2 waived | `make mutants` |
-| RTL lines and branches run by all tests, and the test plan's cover points | 90% of lines and of branches, every cover point | 98.4% of lines, 97.8% of branches, 40 of 41 cover points (`LATE_LAUNCH` is never counted) | `make coverage` |
+| RTL lines and branches run by all tests, and the test plan's cover points | 90% of lines and of branches, every cover point | 98.5% of lines, 97.9% of branches, 42 of 42 cover points | `make coverage` |
 
 Proofs from `make formal` (SymbiYosys), each at the reduced size given in
 its `.sby` file, one make target per task (`make formal-<task>`). Every task
-passed in `make ci` on the final sources (FORMAL_TIME):
+passed in `make ci` on the final sources. The longest took 11 minutes of wall time (`formal-overlap-narrow`):
 
 | Property | Result |
 |---|---|
@@ -223,7 +215,7 @@ gate-level checks below are not done.
 | `make pnr` | Not passed. `make pnr` lays out `hg_mac`, `hg_time_base` and `hg_dispatch` one at a time from the one `config.mk` and SDC and checks each with `syn/check_layout.py`. The first attempt, `hg_mac`, reached the sixth stubborn-tile iteration of detailed routing after about 2 h 40 min on a loaded machine and was stopped; after global routing it showed setup +673.6 ps and hold +12.6 ps. The other units were not started. `hg_top` is 524,000 cells even at reduced sizes, because most units do not shrink with the size parameters, so it is not laid out whole. |
 | Gate-level checks | Not passed. `make gl-rtl` (the gate-level forwarding testbench in `dv/gl` on the RTL at the reduced sizes) passes: 5 of 5 frames checked against bytes and FCS computed in the testbench, the unknown-address frame dropped, every control output known from reset release. `make gl` (the same on the synthesized netlist in Icarus, from unknown values) compiled but gave no result in 35 minutes and was stopped. The top-level testbench of `dv/tb` needs eight ports and classes, so the netlist runs this smaller testbench. |
 | Hold at output ports | -21 ps (hg_top) and -26 ps (hg_mac) on flops that drive an output port directly, after synthesis with ideal clocks. Not repaired, because clock tree synthesis has not been run. |
-| CI time on two cores | CI_TIME |
+| CI time on two cores | `make ci` took 32:37 of wall time on an 8-core machine that was also running a synthesis, and 221 CPU minutes (user and system) in all. Packed on 2 cores that is about 110 minutes, close to the two-hour limit, and it has not been run on 2 cores. The largest shares are the coverage build of the testbench (15 minutes of wall time at the head of the test run), the proof tasks (about 70 CPU minutes) and the mutant benches. |
 | Bounded proofs | Buffer conservation passes to depth 32, the cuckoo move check to depth 28 (one insertion with a four-move path), the TT overlap check to depth 28 in the general environment and to depth 32 in a narrowed one (whole scenario reached at step 31), the TT slot checks to depth 18 and 16. Only the guard arithmetic and the epoch properties are proved by k-induction. The overlap check failed its induction step from unreachable states in which the walker's cursor lags time by many cycles, abc pdr ran 11 minutes undecided, and the buffer, cuckoo and slot proofs would need invariants over their RAMs that are not written. Each `.sby` file gives its reason. |
 | `reconfig_races` (known failure) | The lookup load the ports can produce (0.33 lookups per core cycle) never holds a `STREAM_WRITE` in progress until the `COMMIT` or `VALIDATE` written after it is performed (longest write 71 ns), so `WRITE_PENDING` and SLVERR for a stream write are reached only in the reconfiguration unit testbench. The entry-write refusal, `ABORT` at the commit point and the boundary epoch pass at the top level. |
 | Multicast frames with a discarded copy | A multicast frame whose only discarded copies (after a queue link double-bit error) belong to ports other than its lowest-numbered destination keeps its cells and admission charge until the next core reset, and neither `LOST_CELLS` nor `FREE_CELLS` shows them, because the copy's handle is lost with the link. No test covers this case. |
