@@ -211,7 +211,7 @@ gate-level checks below are not done.
 
 | Item | Reason |
 |---|---|
-| `make synth` on the whole design | Not closed. A run on the sources before the release changes of this version (the queue link counts, the late sync cut, the start seek and the walker hold) synthesized the whole design at production size to 997,371 cells and 812,150 um2 in about 2.5 hours on a loaded machine, and its timing step had not ended when this was written, so no whole-design slack is known. The reduced configuration of the gate-level targets (two ports, 512 cells, 16 streams, 8 buckets, 16 entries, 523,998 cells) fails setup at the slow corner by 85.8 ps after pre-placement buffering (total -38.3 ns, `make gl-timing`), on the path from `return_repeated_q` through the return arithmetic of `hg_buffer_admission` to the 648 bits of its reserved-share counts. The fix (a registered return step) is not made. |
+| `make synth` on the whole design | Not closed. A run on the sources before the release changes of this version (the queue link counts, the late sync cut, the start seek and the walker hold) synthesized the whole design at production size to 997,371 cells and 812,150 um2 in 3 h 45 min on a loaded machine. After pre-placement buffering it fails setup at the slow corner by 188.8 ps (total -113.5 ns), worst on the path from `gap_limit_q` of a dispatcher's lower-class selector to `held_q` of its egress port's backlog, and hold at the fast corner by 20.8 ps at output ports (`make synth`). The reduced configuration of the gate-level targets (two ports, 512 cells, 16 streams, 8 buckets, 16 entries, 523,998 cells) fails setup by 85.8 ps (total -38.3 ns, `make gl-timing`), on the path from `return_repeated_q` through the return arithmetic of `hg_buffer_admission` to the 648 bits of its reserved-share counts. Neither path is fixed yet. |
 | `make pnr` | Not passed. `make pnr` lays out `hg_mac`, `hg_time_base` and `hg_dispatch` one at a time from the one `config.mk` and SDC and checks each with `syn/check_layout.py`. The first attempt, `hg_mac`, reached the sixth stubborn-tile iteration of detailed routing after about 2 h 40 min on a loaded machine and was stopped; after global routing it showed setup +673.6 ps and hold +12.6 ps. The other units were not started. `hg_top` is 524,000 cells even at reduced sizes, because most units do not shrink with the size parameters, so it is not laid out whole. |
 | Gate-level checks | Not passed. `make gl-rtl` (the gate-level forwarding testbench in `dv/gl` on the RTL at the reduced sizes) passes: 5 of 5 frames checked against bytes and FCS computed in the testbench, the unknown-address frame dropped, every control output known from reset release. `make gl` (the same on the synthesized netlist in Icarus, from unknown values) compiled but gave no result in 35 minutes and was stopped. The top-level testbench of `dv/tb` needs eight ports and classes, so the netlist runs this smaller testbench. |
 | Hold at output ports | -21 ps (hg_top) and -26 ps (hg_mac) on flops that drive an output port directly, after synthesis with ideal clocks. Not repaired, because clock tree synthesis has not been run. |
