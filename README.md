@@ -183,26 +183,22 @@ standard cells and register-file macros.
 | hg_mac | 9,068 | 8 | 1,931 | 1,042 | -26 |
 | hg_classifier | 53,371 | 232 | 69,631 | 725 | 21 |
 | hg_buffer_manager | 161,010 | 836 | 246,173 | 150 | 2 |
-| hg_top (`make synth`) | 1,225,276 | 2,580 | 830,268 | -336 | -21 |
+| hg_top (`make synth`) | 997,371 | 2,571 | 812,151 | -189 | -21 |
 
 The negative hold figures are flops that drive an output port directly
 (`rx_count_gray_o` of hg_mac, the XGMII transmit pins of hg_top) against the
 ports' minimum output delay of -1% of the period. Hold is repaired after
 clock tree synthesis, which has not been run.
 
-The hg_top row was measured before the change to the RAM wrapper described
-next. Its worst path ran from the read tile select of the stream counter RAM
-in hg_mgmt to `high_base_q` (-336 ps), through 49 buffers that pre-placement
-buffering put in series on the select's multiplexer tree. The wrapper now
-keeps a copy of the one-hot tile select for every 32 bits of a macro line,
-so no select register drives more than 32 multiplexer inputs (see the RAMs
-section of `syn/README.md`). In hg_mgmt alone the worst path through this
-select went from 622 to 777 ps of slack, with 2 buffers in series instead of
-20, and the hg_mgmt row is from that run. `make synth` was not run again
-after the change, so it is not known whether the whole design now meets
-575 MHz. It took 78 minutes on two cores of a loaded machine, with 4.8 GB
-peak memory in synthesis and about 8 GB in the timing step. The first six
-rows of the table were measured later than the hg_top row, on newer sources.
+The hg_top row is from sources before this version's release changes, after
+the RAM wrapper began to keep a copy of the one-hot tile select for every 32
+bits of a macro line (see the RAMs section of `syn/README.md`), which removed
+the earlier worst path through the stream counter RAM's select in hg_mgmt
+(-336 ps). Its worst setup path now runs from `gap_limit_q` of a
+dispatcher's lower-class selector to `held_q` of its egress port's backlog
+(-189 ps). The run took 3 h 45 min on a loaded machine. The unit rows were
+measured on earlier sources and have not been run again since the queue link
+counts, the late sync cut and the walker changes.
 
 ## Known issues
 
