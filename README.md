@@ -192,9 +192,9 @@ clock tree synthesis, which has not been run.
 
 The hg_top row is from sources before this version's release changes, after
 the RAM wrapper began to keep a copy of the one-hot tile select for every 32
-bits of a macro line (see the RAMs section of `syn/README.md`), which removed
-the earlier worst path through the stream counter RAM's select in hg_mgmt
-(-336 ps). Its worst setup path now runs from `gap_limit_q` of a
+bits of a macro line (see the RAMs section of `syn/README.md`). The earlier
+worst path through the stream counter RAM's select in hg_mgmt (-336 ps) is no
+longer the worst. The worst setup path now runs from `gap_limit_q` of a
 dispatcher's lower-class selector to `held_q` of its egress port's backlog
 (-189 ps). The run took 3 h 45 min on a loaded machine. The unit rows were
 measured on earlier sources and have not been run again since the queue link
