@@ -94,4 +94,5 @@ ${HG_ROOT}/rtl/reconfig/hg_validator.sv
 ${HG_ROOT}/rtl/reconfig/hg_reconfig.sv
 ${HG_ROOT}/rtl/mgmt/hg_regs_sync.sv
 ${HG_ROOT}/rtl/mgmt/hg_mgmt.sv
+${HG_ROOT}/rtl/top/hg_egress_lane.sv
 ${HG_ROOT}/rtl/top/hg_top.sv

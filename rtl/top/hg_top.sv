@@ -549,10 +549,12 @@ module hg_top
     .inject_done_o      (qm_inject_done)
   );
 
-  // dispatchers and egress ports
+  // egress lanes; the fetch inside each lane is brought out for the testbench checkers
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [HG_PORTS-1:0]          fetch_valid;
   logic [HG_PORTS-1:0]          fetch_ready;
   hg_fetch_t [HG_PORTS-1:0]     fetch;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [HG_PORTS-1:0]          eg_event_valid;
   logic [HG_PORTS-1:0]          eg_event_ready;
   hg_eg_event_t [HG_PORTS-1:0]  eg_event;
@@ -587,116 +589,96 @@ module hg_top
   for (genvar port = 0; port < HG_PORTS; port++) begin : g_egress
     if (port < MAC_PORTS || port == HG_HOST_PORT) begin : g_used
       localparam bit HOST = (port == HG_HOST_PORT);
+      localparam int unsigned MAC = port % HG_MAC_PORTS;
 
-      // the host dispatcher has no TT slots, so its requests go nowhere
+      // the host lane has no schedule, so its schedule outputs go nowhere
       /* verilator lint_off UNUSEDSIGNAL */
-      logic         slot_req_valid_port;
-      hg_slot_req_t slot_req_port;
-      /* verilator lint_on UNUSEDSIGNAL */
-      logic         slot_rsp_valid_port;
-      hg_slot_rsp_t slot_rsp_port;
-      /* verilator lint_off UNUSEDSIGNAL */
-      logic          entry_req_ready_port;
-      logic          entry_rsp_valid_port;
-      hg_entry_t     entry_rsp_port;
-      logic          scrub_ready_port;
-      logic          event_valid_port;
-      hg_eg_event_t  event_port;
+      logic         slot_req_valid_lane;
+      hg_slot_req_t slot_req_lane;
+      logic         entry_req_ready_lane;
+      logic         entry_rsp_valid_lane;
+      hg_entry_t    entry_rsp_lane;
+      logic         scrub_ready_lane;
+      logic         event_valid_lane;
+      hg_eg_event_t event_lane;
       /* verilator lint_on UNUSEDSIGNAL */
 
-      if (HOST) begin : g_no_slots
-        assign slot_rsp_valid_port = 1'b0;
-        assign slot_rsp_port       = '0;
-      end else begin : g_slots
-        assign slot_req_valid[port % HG_MAC_PORTS]       = slot_req_valid_port;
-        assign slot_req[port % HG_MAC_PORTS]             = slot_req_port;
-        assign slot_rsp_valid_port                       = slot_rsp_valid[port % HG_MAC_PORTS];
-        assign slot_rsp_port                             = slot_rsp[port % HG_MAC_PORTS];
-        assign entry_req_ready[port % HG_MAC_PORTS]      = entry_req_ready_port;
-        assign entry_rsp_valid[port % HG_MAC_PORTS]      = entry_rsp_valid_port;
-        assign entry_rsp[port % HG_MAC_PORTS]            = entry_rsp_port;
-        assign scrub_ready[port % HG_MAC_PORTS]          = scrub_ready_port;
-        assign dispatch_event_valid[port % HG_MAC_PORTS] = event_valid_port;
-        assign dispatch_event[port % HG_MAC_PORTS]       = event_port;
+      if (!HOST) begin : g_schedule
+        assign slot_req_valid[MAC]       = slot_req_valid_lane;
+        assign slot_req[MAC]             = slot_req_lane;
+        assign entry_req_ready[MAC]      = entry_req_ready_lane;
+        assign entry_rsp_valid[MAC]      = entry_rsp_valid_lane;
+        assign entry_rsp[MAC]            = entry_rsp_lane;
+        assign scrub_ready[MAC]          = scrub_ready_lane;
+        assign dispatch_event_valid[MAC] = event_valid_lane;
+        assign dispatch_event[MAC]       = event_lane;
       end
 
-      hg_dispatch #(
+      hg_egress_lane #(
         .PORT             (hg_port_t'(port)),
-        .HAS_TT           (!HOST),
+        .IS_HOST          (HOST),
         .DISPATCH_ENTRIES (DISPATCH_ENTRIES)
-      ) u_dispatch (
-        .clk_i            (clk_core_i),
-        .rst_ni           (rst_core_n),
-        .timebus_i        (timebus),
-        .drr_quantum_i    (cfg.drr_quantum[port]),
-        .qhead_i          (qhead[port]),
-        .deq_valid_o      (deq_valid[port]),
-        .deq_queue_o      (deq_queue[port]),
-        .fetch_valid_o    (fetch_valid[port]),
-        .fetch_ready_i    (fetch_ready[port]),
-        .fetch_o          (fetch[port]),
-        .slot_req_valid_o (slot_req_valid_port),
-        .slot_req_o       (slot_req_port),
-        .slot_rsp_valid_i (slot_rsp_valid_port),
-        .slot_rsp_i       (slot_rsp_port),
-        .epoch_i          (epoch[port]),
-        .table_info_i     ({table_info[1][port % HG_MAC_PORTS],
-                            table_info[0][port % HG_MAC_PORTS]}),
-        .entry_req_valid_i(!HOST && entry_req_valid[port % HG_MAC_PORTS]),
-        .entry_req_ready_o(entry_req_ready_port),
-        .entry_req_i      (entry_req[port % HG_MAC_PORTS]),
-        .entry_rsp_valid_o(entry_rsp_valid_port),
-        .entry_rsp_o      (entry_rsp_port),
-        .scrub_valid_i    (!HOST && scrub_valid[port % HG_MAC_PORTS]),
-        .scrub_ready_o    (scrub_ready_port),
-        .scrub_stream_i   (scrub_stream),
-        .event_valid_o    (event_valid_port),
-        .event_ready_i    (HOST || dispatch_event_ready[port % HG_MAC_PORTS]),
-        .event_o          (event_port)
-      );
-
-      hg_egress_port #(
-        .PORT    (hg_port_t'(port)),
-        .IS_HOST (HOST)
-      ) u_egress (
-        .clk_i               (clk_core_i),
-        .rst_ni              (rst_core_n),
-        .tx_obs_i            (tx_obs),
-        .fetch_valid_i       (fetch_valid[port]),
-        .fetch_ready_o       (fetch_ready[port]),
-        .fetch_i             (fetch[port]),
-        .desc_rd_valid_o     (desc_rd_valid[port]),
-        .desc_rd_ready_i     (desc_rd_ready[port]),
-        .desc_rd_handle_o    (desc_rd_handle[port]),
-        .desc_rd_rsp_valid_i (desc_rd_rsp_valid[port]),
-        .desc_rd_rsp_i       (desc_rd_rsp),
-        .link_rd_valid_o     (link_rd_valid[port]),
-        .link_rd_ready_i     (link_rd_ready[port]),
-        .link_rd_cell_o      (link_rd_cell[port]),
-        .link_rd_rsp_valid_i (link_rd_rsp_valid[port]),
-        .link_rd_next_i      (link_rd_next),
-        .link_rd_broken_i    (link_rd_broken),
-        .data_rd_valid_o     (data_rd_valid[port]),
-        .data_rd_ready_i     (data_rd_ready[port]),
-        .data_rd_addr_o      (data_rd_addr[port]),
-        .data_rd_rsp_valid_i (data_rd_rsp_valid[port]),
-        .data_rd_data_i      (data_rd_data),
-        .data_rd_error_i     (data_rd_error),
-        .release_valid_o     (release_valid[port]),
-        .release_ready_i     (release_ready[port]),
-        .release_o           (release_request[port]),
-        .tx_valid_o          (tx_valid[port]),
-        .tx_ready_i          (tx_ready[port]),
-        .tx_word_o           (tx_word[port]),
-        .tx_user_o           (tx_user[port]),
-        .tx_active_i         (tx_active[port]),
-        .tx_late_i           (tx_late[port]),
-        .tx_sent_i           (tx_sent[port]),
-        .tx_underrun_i       (tx_underrun[port]),
-        .tx_sync_late_i      (tx_sync_late[port]),
-        .eg_event_valid_o    (eg_event_valid[port]),
-        .eg_event_ready_i    (eg_event_ready[port]),
-        .eg_event_o          (eg_event[port])
+      ) u_lane (
+        .clk_i                  (clk_core_i),
+        .rst_ni                 (rst_core_n),
+        .timebus_i              (timebus),
+        .tx_obs_i               (tx_obs),
+        .drr_quantum_i          (cfg.drr_quantum[port]),
+        .epoch_i                (epoch[port]),
+        .table_info_i           ({table_info[1][MAC], table_info[0][MAC]}),
+        .entry_req_valid_i      (!HOST && entry_req_valid[MAC]),
+        .entry_req_ready_o      (entry_req_ready_lane),
+        .entry_req_i            (entry_req[MAC]),
+        .entry_rsp_valid_o      (entry_rsp_valid_lane),
+        .entry_rsp_o            (entry_rsp_lane),
+        .scrub_valid_i          (!HOST && scrub_valid[MAC]),
+        .scrub_ready_o          (scrub_ready_lane),
+        .scrub_stream_i         (scrub_stream),
+        .qhead_i                (qhead[port]),
+        .deq_valid_o            (deq_valid[port]),
+        .deq_queue_o            (deq_queue[port]),
+        .slot_req_valid_o       (slot_req_valid_lane),
+        .slot_req_o             (slot_req_lane),
+        .slot_rsp_valid_i       (!HOST && slot_rsp_valid[MAC]),
+        .slot_rsp_i             (HOST ? '0 : slot_rsp[MAC]),
+        .dispatch_event_valid_o (event_valid_lane),
+        .dispatch_event_ready_i (HOST || dispatch_event_ready[MAC]),
+        .dispatch_event_o       (event_lane),
+        .fetch_valid_o          (fetch_valid[port]),
+        .fetch_ready_o          (fetch_ready[port]),
+        .fetch_o                (fetch[port]),
+        .desc_rd_valid_o        (desc_rd_valid[port]),
+        .desc_rd_ready_i        (desc_rd_ready[port]),
+        .desc_rd_handle_o       (desc_rd_handle[port]),
+        .desc_rd_rsp_valid_i    (desc_rd_rsp_valid[port]),
+        .desc_rd_rsp_i          (desc_rd_rsp),
+        .link_rd_valid_o        (link_rd_valid[port]),
+        .link_rd_ready_i        (link_rd_ready[port]),
+        .link_rd_cell_o         (link_rd_cell[port]),
+        .link_rd_rsp_valid_i    (link_rd_rsp_valid[port]),
+        .link_rd_next_i         (link_rd_next),
+        .link_rd_broken_i       (link_rd_broken),
+        .data_rd_valid_o        (data_rd_valid[port]),
+        .data_rd_ready_i        (data_rd_ready[port]),
+        .data_rd_addr_o         (data_rd_addr[port]),
+        .data_rd_rsp_valid_i    (data_rd_rsp_valid[port]),
+        .data_rd_data_i         (data_rd_data),
+        .data_rd_error_i        (data_rd_error),
+        .release_valid_o        (release_valid[port]),
+        .release_ready_i        (release_ready[port]),
+        .release_o              (release_request[port]),
+        .tx_valid_o             (tx_valid[port]),
+        .tx_ready_i             (tx_ready[port]),
+        .tx_word_o              (tx_word[port]),
+        .tx_user_o              (tx_user[port]),
+        .tx_active_i            (tx_active[port]),
+        .tx_late_i              (tx_late[port]),
+        .tx_sent_i              (tx_sent[port]),
+        .tx_underrun_i          (tx_underrun[port]),
+        .tx_sync_late_i         (tx_sync_late[port]),
+        .eg_event_valid_o       (eg_event_valid[port]),
+        .eg_event_ready_i       (eg_event_ready[port]),
+        .eg_event_o             (eg_event[port])
       );
     end else begin : g_unused
       assign slot_req_valid[port % HG_MAC_PORTS] = 1'b0;
