@@ -58,6 +58,8 @@ module hg_egress_backlog
   logic      [       BACKLOG_W-1:0] held_q;
   logic      [       BACKLOG_W-1:0] backlog_q;
   logic      [       BACKLOG_W-1:0] wire_ahead;
+  logic                             accept_counted_q;
+  hg_len_t                          accept_length_q;
 
   function automatic logic [BACKLOG_W-1:0] frame_bytes(hg_len_t length);
     return BACKLOG_W'(length) + BACKLOG_W'(FRAME_OVERHEAD);
@@ -66,7 +68,7 @@ module hg_egress_backlog
   assign handoff = tx_push_i && tx_counted_q && (tx_eof_i || push_words_q >= 5'(START_WORDS - 1));
   assign push_sub_valid = tx_counted_q && (handoff || !tx_live_i);
   assign end_sub_valid = frame_event_i && counted_q[out_ctx_i];
-  assign accept_bytes = accept_i && accept_counted_i ? frame_bytes(accept_length_i) : '0;
+  assign accept_bytes = accept_counted_q ? frame_bytes(accept_length_q) : '0;
   assign push_bytes = push_sub_valid ? frame_bytes(tx_length_i) : '0;
   assign end_bytes = end_sub_valid ? frame_bytes(out_length_i) : '0;
 
@@ -76,12 +78,14 @@ module hg_egress_backlog
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      counted_q    <= '0;
-      tx_counted_q <= 1'b0;
-      tx_launch_q  <= 1'b0;
-      push_words_q <= '0;
-      held_q       <= '0;
-      backlog_q    <= '0;
+      counted_q        <= '0;
+      tx_counted_q     <= 1'b0;
+      tx_launch_q      <= 1'b0;
+      push_words_q     <= '0;
+      accept_counted_q <= 1'b0;
+      accept_length_q  <= '0;
+      held_q           <= '0;
+      backlog_q        <= '0;
     end else begin
       // the count moves with the first word into the transmit register
       if (push_sub_valid) tx_counted_q <= 1'b0;
@@ -99,8 +103,13 @@ module hg_egress_backlog
         push_words_q <= push_words_q + 1'b1;
       end
 
+      // An accepted frame is added to held_q a cycle late and to the backlog
+      // directly, so the backlog keeps its timing and the fetch from the
+      // dispatcher ends at a register instead of the held_q adder.
+      accept_counted_q <= accept_i && accept_counted_i;
+      if (accept_i) accept_length_q <= accept_length_i;
       held_q    <= held_q + accept_bytes - push_bytes - end_bytes;
-      backlog_q <= held_q + wire_ahead;
+      backlog_q <= held_q + accept_bytes + wire_ahead;
     end
   end
 
