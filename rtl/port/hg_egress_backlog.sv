@@ -103,9 +103,9 @@ module hg_egress_backlog
         push_words_q <= push_words_q + 1'b1;
       end
 
-      // An accepted frame is added to held_q a cycle late and to the backlog
-      // directly, so the backlog keeps its timing and the fetch from the
-      // dispatcher ends at a register instead of the held_q adder.
+      // The accepted frame is registered before it reaches held_q, to keep the
+      // dispatcher's selection off the held_q adder. backlog_q adds it
+      // directly, so the backlog still settles two cycles after an accept.
       accept_counted_q <= accept_i && accept_counted_i;
       if (accept_i) accept_length_q <= accept_length_i;
       held_q    <= held_q + accept_bytes - push_bytes - end_bytes;
