@@ -89,6 +89,84 @@ class hg_axil_bfm;
       tb_error($sformatf("axi-lite write 0x%04x = 0x%08x: response %0d", address, data, resp));
   endtask
 
+  // writes back to back, each followed by a read of probe_address started once its response is in
+  task write_chain(bit [15:0] addresses[$], bit [31:0] values[$], bit [15:0] probe_address,
+                   output bit [1:0] responses[$], output bit [31:0] probes[$]);
+    int writes = addresses.size();
+    int next_address = 0;
+    int next_data = 0;
+    int reads_wanted = 0;
+    int reads_started = 0;
+    int unsigned waited = 0;
+    responses.delete();
+    probes.delete();
+    if (writes == 0) return;
+
+    @(negedge vif.clk);
+    vif.awaddr  = addresses[0];
+    vif.wdata   = values[0];
+    vif.wstrb   = 4'hf;
+    vif.awvalid = 1'b1;
+    vif.wvalid  = 1'b1;
+    vif.bready  = 1'b1;
+    while (responses.size() < writes || probes.size() < writes) begin
+      bit address_fire;
+      bit data_fire;
+      bit response_fire;
+      bit [1:0] response;
+      bit read_address_fire;
+      bit read_data_fire;
+      bit [31:0] read_data;
+      #1;
+      address_fire = vif.awvalid && vif.awready;
+      data_fire = vif.wvalid && vif.wready;
+      response_fire = vif.bvalid && vif.bready;
+      response = vif.bresp;
+      read_address_fire = vif.arvalid && vif.arready;
+      read_data_fire = vif.rvalid && vif.rready;
+      read_data = vif.rdata;
+      @(negedge vif.clk);
+
+      if (address_fire) begin
+        next_address++;
+        if (next_address < writes) vif.awaddr = addresses[next_address];
+        else vif.awvalid = 1'b0;
+      end
+      if (data_fire) begin
+        next_data++;
+        if (next_data < writes) vif.wdata = values[next_data];
+        else vif.wvalid = 1'b0;
+      end
+      if (response_fire) begin
+        responses.push_back(response);
+        reads_wanted++;
+        if (responses.size() == writes) vif.bready = 1'b0;
+      end
+
+      if (read_address_fire) begin
+        vif.arvalid = 1'b0;
+        vif.rready  = 1'b1;
+      end
+      if (read_data_fire) begin
+        probes.push_back(read_data);
+        vif.rready = 1'b0;
+      end
+      if (!vif.arvalid && !vif.rready && reads_started < reads_wanted) begin
+        vif.araddr  = probe_address;
+        vif.arvalid = 1'b1;
+        reads_started++;
+      end
+
+      if (++waited > timeout_cycles) begin
+        tb_error($sformatf("axi-lite write chain from 0x%04x: stuck", addresses[0]));
+        reset_signals();
+        while (responses.size() < writes) responses.push_back(2'b11);
+        while (probes.size() < writes) probes.push_back('0);
+        return;
+      end
+    end
+  endtask
+
   task read_resp(bit [15:0] address, output bit [31:0] data, output bit [1:0] resp);
     int unsigned waited = 0;
     @(negedge vif.clk);
