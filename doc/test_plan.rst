@@ -175,15 +175,17 @@ the run.
        after a start (SLVERR, ``VALIDATE_RESULT`` unchanged), and ``COMMIT``
        while an entry write waits for a validation (``WRITE_PENDING``, the
        validation ``INTERRUPTED``). Under 64-byte frames at line rate on all
-       eight ports and one-beat host frames, each a lookup, a ``STREAM_WRITE``
-       to the shadow bank followed at once by ``COMMIT``, or by ``VALIDATE``
-       and ``COMMIT``: a write still in progress gives ``WRITE_PENDING`` and
-       SLVERR, and no commit arms. ``ABORT`` aimed at core cycles around the
-       commit point, the aim moved until the outcome changes between two
-       adjacent cycles and then tried one cycle further each way. Each
-       commit is either aborted (OKAY, ``ABORTED``, no interrupt bit, the
-       bank unchanged past the boundary) or activated (SLVERR), and the
-       outcome changes once. Frames of a stream routed differently in the
+       eight ports, started in phase so that their lookups come in runs, and
+       one-beat host frames, a ``STREAM_WRITE`` to the shadow bank followed
+       back to back on the bus by ``COMMIT``, or by ``VALIDATE`` and
+       ``COMMIT``, at 32 offsets over the frame time: a write still in
+       progress (``TBL_STATUS.BUSY`` read after the response) gives
+       ``WRITE_PENDING`` and SLVERR, and no commit arms. ``ABORT`` aimed at
+       core cycles around the commit point, the aim moved until the outcome
+       changes between two adjacent cycles and then tried one cycle further
+       each way. Each commit is either aborted (OKAY, ``ABORTED``, no
+       interrupt bit, the bank unchanged past the boundary) or activated
+       (SLVERR), and the outcome changes once. Frames of a stream routed differently in the
        two banks, arriving up to 2 us before each boundary (also from the
        host) and after it, must leave by the record of their arrival cycle.
    * - ``reconfig_jumbo_commit``

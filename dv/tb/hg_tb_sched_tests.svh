@@ -1,7 +1,9 @@
 localparam int unsigned RaceCycleNs = 12400;
 localparam int RaceEntries = 100;
 localparam int RaceFirstStream = 1000;
-localparam int RaceTrials = 16;
+localparam int RaceTrials = 64;
+localparam int RacePhases = RaceTrials / 2;
+localparam real RaceFrameNs = 67.2;
 localparam int AbortSearch = 8;
 localparam int NoAim = 1000;
 localparam int AbortLatencyCycles = 4;
@@ -153,6 +155,23 @@ class hg_sched_tests;
     end
   endtask
 
+  // every port's load restarted at one time, so the lookups of the ports come in runs
+  task align_ports(output realtime first_start);
+    hg_frame first[MacPorts];
+    realtime at;
+    foreach (dispatch.feeds[port]) dispatch.feeds[port].be_on = 1'b0;
+    #(1000000.0);
+    at = $realtime + 100000.0;
+    foreach (first[port]) begin
+      first[port] = env.make_frame(dispatch.feeds[port].be_mac, port, 60);
+      first[port].not_before = at;
+      env.drivers[port].send(first[port]);
+    end
+    foreach (dispatch.feeds[port]) dispatch.feeds[port].be_on = 1'b1;
+    while (first[0].start_time == 0.0) #(10000.0);
+    first_start = first[0].start_time;
+  endtask
+
   // reconfiguration races: entry and stream writes against VALIDATE and COMMIT, ABORT at the
   // commit point, and the epoch of frames that reach the ingress port after a boundary
 
@@ -181,7 +200,11 @@ class hg_sched_tests;
     int held_commit = 0;
     int held_validate = 0;
     int validate_trials = 0;
+    int validate_refused = 0;
+    int commit_pending = 0;
     real longest_write = 0.0;
+    realtime frame_zero;
+    bit [RacePhases-1:0] held_phases = '0;
     int load_frames;
     real load_ns;
     int aims_won = 0;
@@ -275,10 +298,11 @@ class hg_sched_tests;
       feed_host();
     join_none
     dispatch.wait_ns(api.now_ns() + 3000.0);
+
+    // stream writes at offsets swept over the frame time
+    align_ports(frame_zero);
     load_frames = env.model.expects.size();
     load_ns = api.now_ns();
-
-    // stream writes under load
     begin
       hg_stream_rec_t record = '{default: 0};
       record.valid = 1'b1;
@@ -288,27 +312,45 @@ class hg_sched_tests;
       if (code != TblOk) tb_error($sformatf("STREAM_WRITE %0d: status %0d", WriteStream, code));
       for (int trial = 0; trial < RaceTrials; trial++) begin
         bit with_validate = trial % 2 == 1;
+        int phase = trial / 2;
         bit busy_validate = 1'b0;
         bit busy_commit;
         bit [1:0] validate_resp = 2'b00;
+        bit [15:0] addresses[$];
+        bit [31:0] values[$];
+        bit [1:0] responses[$];
+        bit [31:0] probes[$];
+        realtime issue;
         real write_ns;
         int commit_code;
         record.port_mask = 9'(1 << (trial % MacPorts));
         bus.write(RegCommitCycle, 32'(api.cycle_now() + 3));
         bus.write(RegTblStream, 32'(WriteStream));
         bus.write(RegTblRecCtrl, {7'h0, record.port_mask, 15'h0, record.valid});
-        write_ns = api.now_ns();
-        bus.write_order(RegTblCommand, 32'(TblStreamWrite) | 32'(1 << 8), AddressWithData, resp);
-        expect_resp(resp, 2'b00, "STREAM_WRITE under load");
+
+        addresses = {RegTblCommand};
+        values = {32'(TblStreamWrite) | 32'(1 << 8)};
         if (with_validate) begin
-          api.command(SchedValidate, 1, validate_resp);
-          bus.read(RegTblStatus, value);
+          addresses.push_back(RegSchedCommand);
+          values.push_back(32'(SchedValidate) | 32'(1 << 8));
+        end
+        addresses.push_back(RegSchedCommand);
+        values.push_back(32'(SchedCommit));
+        issue = frame_zero + real'(phase) * RaceFrameNs * 1000.0 / real'(RacePhases);
+        while (issue < $realtime + 100000.0) issue += RaceFrameNs * 1000.0;
+        #(issue - $realtime);
+        write_ns = api.now_ns();
+        bus.write_chain(addresses, values, RegTblStatus, responses, probes);
+        expect_resp(responses[0], 2'b00, "STREAM_WRITE under load");
+        if (with_validate) begin
+          validate_resp = responses[1];
+          value = probes[1];
           busy_validate = value[0];
           validate_trials++;
         end
-        bus.write(RegSchedCommand, 32'(SchedCommit));
-        bus.read(RegTblStatus, value);
+        value = probes[$];
         busy_commit = value[0];
+        expect_resp(responses[$], 2'b00, "COMMIT after a STREAM_WRITE");
         api.read_result(commit_code);
         wait_table_idle(code);
         write_ns = api.now_ns() - write_ns;
@@ -316,8 +358,16 @@ class hg_sched_tests;
         if (code != TblOk)
           tb_error($sformatf("trial %0d: STREAM_WRITE completes with status %0d", trial, code));
         else env.model.streams[1][WriteStream] = record;
-        if (busy_validate) held_validate++;
-        if (busy_commit) held_commit++;
+        if (validate_resp == 2'b10) validate_refused++;
+        if (commit_code == RefuseWritePending) commit_pending++;
+        if (busy_validate) begin
+          held_validate++;
+          held_phases[phase] = 1'b1;
+        end
+        if (busy_commit) begin
+          held_commit++;
+          held_phases[phase] = 1'b1;
+        end
 
         if (busy_validate && validate_resp != 2'b10)
           tb_error($sformatf("trial %0d: VALIDATE during a STREAM_WRITE completes with %0d",
@@ -432,9 +482,11 @@ class hg_sched_tests;
     tests.results = $sformatf(
         {
           "VALIDATE refused while the start seek held an entry read %0d, COMMIT refused as ",
-          "WRITE_PENDING during an entry write 1; STREAM_WRITE under 64-byte frames on every port ",
-          "and one-beat host frames (%.2f lookups per core cycle): %0d trials, %0d still in progress after COMMIT ",
-          "(all WRITE_PENDING), %0d of %0d after VALIDATE (all SLVERR), longest write %.0f ns; ",
+          "WRITE_PENDING during an entry write 1; STREAM_WRITE under 64-byte frames in phase on every ",
+          "port and one-beat host frames (%.2f lookups per core cycle): %0d trials at %0d offsets in ",
+          "the frame time, %0d still in progress after COMMIT (all WRITE_PENDING), %0d of %0d after ",
+          "VALIDATE (all SLVERR), held at %0d offsets, longest write %.0f ns, WRITE_PENDING in %0d ",
+          "trials and VALIDATE refused in %0d; ",
           "ABORT aims won %0d, lost %0d (activated), won up to %0d and lost from %0d cycles after ",
           "the commit point (write issued %0d cycles ahead of its aim, response %.1f cycles after ",
           "the issue); ",
@@ -443,10 +495,14 @@ class hg_sched_tests;
         seek_held,
         real'(load_frames) / (load_ns / period_ns()),
         RaceTrials,
+        RacePhases,
         held_commit,
         held_validate,
         validate_trials,
+        $countones(held_phases),
         longest_write,
+        commit_pending,
+        validate_refused,
         aims_won,
         aims_lost,
         aim_last_won,
