@@ -214,16 +214,16 @@ and medium for a budget or a target that could not be met as planned.
        offset 0). ``reconfig_refusals`` checks the new margin's ``LATE`` and
        ``SHORT_CYCLE`` limits.
    * - R4-1
-     - A stream record write held back by lookups could complete after the
-       commit point and change a bank whose commit was already pending. A
+     - A stream record write still in progress at the commit point could
+       change a bank whose commit was already pending. A
        validation started while the write was in progress could complete
        ahead of it and let the commit arm.
      - high
      - A ``COMMIT`` performed while a write of the shadow bank is in progress
        is refused as ``WRITE_PENDING``, and ``VALIDATE`` completes with SLVERR
        while a ``STREAM_WRITE`` is in progress.
-     - Top-level test ``reconfig_races`` (``COMMIT`` and ``VALIDATE`` during a
-       ``STREAM_WRITE`` held back by lookups, and during an entry write).
+     - Top-level test ``reconfig_races`` (``COMMIT`` and ``VALIDATE`` written
+       back to back behind a ``STREAM_WRITE``, and during an entry write).
        Commit controller assertion ``a_commit_shadow_quiet``.
    * - R4-2
      - The outcome of an ``ABORT`` in the cycle of the commit point, of a

@@ -380,9 +380,8 @@ An accepted write is in progress from the core cycle in which it is performed
 until it has reached its bank. Two kinds of write can be in progress:
 
 - a ``STREAM_WRITE`` table command, until it completes and ``TBL_STATUS.BUSY``
-  falls. It goes through the classifier's stream table write port, where
-  lookups go first, so under load it can stay in progress for several
-  microseconds;
+  falls. The stream table has a write port of its own, so lookups never hold
+  it back, and it completes within a few core cycles;
 - a dispatch entry write, until its table takes it and ``ENTRY_STATUS.BUSY``
   falls.
 
