@@ -22,25 +22,32 @@ CI_LOG := $(BUILD)/ci
 # proof tasks of make ci, each a make target that runs one task
 FORMAL_TARGETS ?= $(addprefix formal-,$(FORMAL_TASKS))
 
+# make -j starts the jobs in this order
+CI_ORDER := $(addprefix ci-,lint elab verify $(FORMAL_TARGETS) mutants)
+
 ci:
 	@rm -rf $(CI_LOG) && mkdir -p $(CI_LOG) && date +%s > $(CI_LOG)/start
-	@$(MAKE) --no-print-directory -k -j $(CI_JOBS) $(addprefix ci-,lint elab verify $(FORMAL_TARGETS) mutants); \
+	@$(MAKE) --no-print-directory -k -j $(CI_JOBS) $(CI_ORDER); \
 	status=$$?; \
-	echo; printf '%-32s %-6s %8s\n' target result wall; \
+	echo; printf '%-32s %-6s %8s %8s\n' target result wall cpu; \
 	for target in lint elab test coverage $(FORMAL_TARGETS) mutants; do \
-		set -- FAIL 0; [ -f $(CI_LOG)/$$target.status ] && set -- $$(cat $(CI_LOG)/$$target.status); \
-		printf '%-32s %-6s %5d:%02d\n' $$target $$1 $$(($$2 / 60)) $$(($$2 % 60)); \
+		set -- FAIL 0 0; [ -f $(CI_LOG)/$$target.status ] && set -- $$(cat $(CI_LOG)/$$target.status) 0 0; \
+		printf '%-32s %-6s %5d:%02d %5d:%02d\n' $$target $$1 $$(($$2 / 60)) $$(($$2 % 60)) $$(($$3 / 60)) $$(($$3 % 60)); \
 	done; \
 	total=$$(($$(date +%s) - $$(cat $(CI_LOG)/start))); \
-	printf '%-32s %-6s %5d:%02d\n' "make ci" $$([ $$status -eq 0 ] && echo PASS || echo FAIL) $$((total / 60)) $$((total % 60)); \
+	cpu=$$(cat $(CI_LOG)/*.times 2>/dev/null | awk '{ sum += $$2 } END { print sum + 0 }'); \
+	printf '%-32s %-6s %5d:%02d %5d:%02d\n' "make ci" $$([ $$status -eq 0 ] && echo PASS || echo FAIL) \
+		$$((total / 60)) $$((total % 60)) $$((cpu / 60)) $$((cpu % 60)); \
 	exit $$status
 
-# one target of make ci, its output kept in build/ci and shown when it ends
+# one target of make ci, its output kept in build/ci and shown when it ends;
+# its wall and CPU seconds go to <target>.times and, after the result, to
+# <target>.status
 ci-%:
 	@mkdir -p $(CI_LOG)
-	@start=$$(date +%s); \
-	$(MAKE) --no-print-directory $* > $(CI_LOG)/$*.log 2>&1; status=$$?; \
-	echo "$$([ $$status -eq 0 ] && echo PASS || echo FAIL) $$(($$(date +%s) - start))" > $(CI_LOG)/$*.status; \
+	@python3 scripts/timed.py $(CI_LOG)/$*.times $(MAKE) --no-print-directory $* > $(CI_LOG)/$*.log 2>&1; status=$$?; \
+	echo "$$([ $$status -eq 0 ] && echo PASS || echo FAIL) $$(cat $(CI_LOG)/$*.times 2>/dev/null || echo 0 0)" \
+		> $(CI_LOG)/$*.status; \
 	echo "==== $* $$(cut -d' ' -f1 $(CI_LOG)/$*.status), last lines of $(CI_LOG)/$*.log"; \
 	tail -n 30 $(CI_LOG)/$*.log; \
 	exit $$status
@@ -48,12 +55,12 @@ ci-%:
 # the test verdicts and the coverage figures of one instrumented run
 ci-verify:
 	@mkdir -p $(CI_LOG)
-	@start=$$(date +%s); \
-	$(MAKE) --no-print-directory coverage COVERAGE_VERDICTS=$(CI_LOG)/verdicts > $(CI_LOG)/verify.log 2>&1; \
-	seconds=$$(($$(date +%s) - start)); \
+	@python3 scripts/timed.py $(CI_LOG)/verify.times $(MAKE) --no-print-directory coverage \
+		COVERAGE_VERDICTS=$(CI_LOG)/verdicts > $(CI_LOG)/verify.log 2>&1; \
+	times=$$(cat $(CI_LOG)/verify.times 2>/dev/null || echo 0 0); \
 	for target in test coverage; do \
 		result=$$(grep -s "^$$target " $(CI_LOG)/verdicts | cut -d' ' -f2); \
-		echo "$${result:-FAIL} $$seconds" > $(CI_LOG)/$$target.status; \
+		echo "$${result:-FAIL} $$times" > $(CI_LOG)/$$target.status; \
 	done; \
 	echo "==== test and coverage, last lines of $(CI_LOG)/verify.log"; \
 	tail -n 60 $(CI_LOG)/verify.log; \
