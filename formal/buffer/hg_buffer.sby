@@ -18,7 +18,9 @@ cover: depth 32
 cover: timeout 3600
 
 [engines]
-smtbmc yices
+bmc: smtbmc yices
+# btormc finds the five covers in under a minute, smtbmc in about ten
+cover: btor btormc
 
 [script]
 read_slang -DFORMAL -I. --top hg_buffer_formal hg_pkg.sv hg_secded_pkg.sv hg_ram_1r1w.sv hg_secded_enc.sv hg_secded_dec.sv hg_buffer_arbiter.sv hg_buffer_admission.sv hg_free_lists.sv hg_cell_links.sv hg_buffer_write.sv hg_buffer_read.sv hg_buffer_release.sv hg_buffer_manager.sv hg_buffer_formal.sv

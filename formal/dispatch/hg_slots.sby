@@ -15,7 +15,8 @@ cover: depth 18
 cover: timeout 3600
 
 [engines]
-bmc: smtbmc yices
+# abc bmc3 reaches depth 18 in under a minute, where smtbmc takes minutes
+bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
