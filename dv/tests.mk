@@ -64,8 +64,14 @@ TEST_TIMEOUT ?= 600
 TB_DEPENDS += $(filter %.sv,$(TEST_BUILD_FLAGS))
 
 # random initial state needs unique x values at compile time
+#
+# Verilator joins the split C++ into output groups only when every group
+# gets at least four files of a kind. The plain build has about 70 slow
+# files, so 16 is the most groups that still join. Each compile loads the
+# 120 MB precompiled header, and joining cuts the CPU time of the build by
+# nearly half.
 VERILATOR_TB_FLAGS := --main --exe --timing --assert -O2 --timescale 1ps/1fs --x-assign unique --x-initial unique \
-	--output-split 12000 --output-split-cfuncs 3000 --output-groups 64 -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
+	--output-split 12000 --output-split-cfuncs 3000 --output-groups 16 -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
 	--top-module hg_tb_top -j $(TEST_JOBS)
 
 .PHONY: test test-top test-long test-build test-cases $(addprefix test-,$(TESTS) $(LONG_TESTS))
