@@ -22,8 +22,9 @@ CI_LOG := $(BUILD)/ci
 # proof tasks of make ci, each a make target that runs one task
 FORMAL_TARGETS ?= $(addprefix formal-,$(FORMAL_TASKS))
 
-# make -j starts the jobs in this order
-CI_ORDER := $(addprefix ci-,lint elab verify $(FORMAL_TARGETS) mutants)
+# make -j starts the jobs in this order: the coverage run and the mutants
+# first, as each begins with a testbench build that its runs wait for
+CI_ORDER = $(addprefix ci-,verify mutants $(FORMAL_TARGETS) lint elab)
 
 ci:
 	@rm -rf $(CI_LOG) && mkdir -p $(CI_LOG) && date +%s > $(CI_LOG)/start
@@ -90,8 +91,8 @@ test-unit:
 # them side by side. sby exits non-zero on a failed assertion, an unreached
 # cover, an undecided induction or a time-out.
 # longest first, so make -j starts them first
-FORMAL_TASKS := cuckoo-bmc buffer-cover overlap-narrow slots-bmc buffer-bmc outcome-bmc outcome-invariants \
-	overlap-bmc cuckoo-cover overlap-cover overlap-invariants guard-prove guard-cover reconfig-prove \
+FORMAL_TASKS := overlap-narrow cuckoo-bmc buffer-bmc overlap-bmc overlap-invariants outcome-invariants outcome-bmc \
+	buffer-cover overlap-cover slots-bmc cuckoo-cover guard-prove guard-cover reconfig-prove \
 	reconfig-cover slots-cover outcome-cover
 FORMAL_SBY_buffer := formal/buffer/hg_buffer.sby
 FORMAL_SBY_cuckoo := formal/classifier/hg_cuckoo.sby
