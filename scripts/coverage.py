@@ -7,6 +7,7 @@ import fnmatch
 import glob
 import os
 import re
+import resource
 import subprocess
 import sys
 import threading
@@ -19,6 +20,11 @@ ROOT = os.environ.get("HG_ROOT", os.path.abspath(os.path.join(os.path.dirname(__
 BUILD_FLAGS = "--coverage-line --coverage-user " + os.path.join(ROOT, "dv/tb/hg_tb_cover.sv")
 POINT = re.compile(r"^C '(.*)' (\d+)$")
 DIRECTIVE = re.compile(r"^\s*`(ifdef|ifndef|elsif|else|endif)\b\s*(\w*)")
+
+
+def cpu_seconds():
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    return usage.ru_utime + usage.ru_stime
 
 
 def run(command, log=None, cwd=ROOT):
@@ -294,9 +300,10 @@ def main():
         print(f"building the coverage testbench in {args.top}", flush=True)
         token = slots.acquire()
         start = time.time()
+        before = cpu_seconds()
         built = run(top_make(args, "test-build", "test-cases"), os.path.join(args.build, "top_build.log"))
         slots.release(token)
-        print(f"built in {time.time() - start:.0f} s", flush=True)
+        print(f"built in {time.time() - start:.0f} s, {cpu_seconds() - before:.0f} CPU s", flush=True)
         if built:
             print(open(os.path.join(args.build, "top_build.log"), errors="replace").read()[-3000:])
             write_verdicts(args, "FAIL", "FAIL")
