@@ -18,7 +18,8 @@ cover: depth 32
 cover: timeout 3600
 
 [engines]
-smtbmc bitwuzla
+bmc: smtbmc bitwuzla
+cover: btor btormc
 
 [script]
 read_slang -D FORMAL -I rtl/include --top hg_cuckoo_harness hg_pkg.sv hg_cuckoo_pkg.sv hg_cuckoo_insert.sv hg_cuckoo_harness.sv

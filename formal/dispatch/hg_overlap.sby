@@ -35,7 +35,10 @@ cover: depth 32
 cover: timeout 3600
 
 [engines]
-smtbmc yices
+bmc: smtbmc yices
+narrow: smtbmc yices
+invariants: smtbmc yices
+cover: btor btormc
 
 [script]
 bmc: read_slang -D FORMAL -I rtl/include -G ALLOW_STOP=0 --top hg_overlap_harness hg_pkg.sv hg_ram_1r1w.sv hg_dispatch_table.sv hg_table_walker.sv hg_slot_service.sv hg_guard_limit.sv hg_wire_projection.sv hg_lower_select.sv hg_dispatch.sv hg_overlap_harness.sv

@@ -18,7 +18,10 @@ cover: depth 16
 cover: timeout 3600
 
 [engines]
-smtbmc yices
+# bitwuzla takes about half the time of yices on the two deep tasks
+bmc: smtbmc bitwuzla
+invariants: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 read_slang -D FORMAL -I rtl/include --top hg_slot_outcome_harness hg_pkg.sv hg_ram_1r1w.sv hg_slot_pipeline.sv hg_slot_service.sv hg_slot_outcome_harness.sv
