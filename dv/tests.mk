@@ -81,7 +81,9 @@ VERILATOR_TB_FLAGS := --main --exe --timing --assert -O2 --timescale 1ps/1fs --x
 TEST_MAKE_JOBS = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j $(TEST_JOBS))
 
 # Verilator reads the sources by paths relative to the tree, so the C++ it
-# writes is the same in every copy of the tree and ccache finds it again
+# writes is the same in every copy of the tree. ccache still caches little
+# beyond the runtime library, because it hands every compile that includes the
+# precompiled header straight to the compiler.
 $(TEST_BIN): $(TB_DEPENDS)
 	@mkdir -p $(TEST_BUILD)
 	cd $(HG_ROOT) && HG_ROOT=. verilator $(VERILATOR_TB_FLAGS) -Mdir $(TEST_BUILD)/obj \

@@ -123,7 +123,7 @@ def write_table(path, rows):
 
 def sync_tree(root, copy):
     # the copy keeps the times of unchanged files, so make rebuilds only what
-    # the mutant touches, and ccache finds the C++ of unchanged modules
+    # the mutant touches
     subprocess.run(["rsync", "-a", "--delete", "--exclude", "build/", "--exclude", ".git/",
                     root + "/", copy + "/"], check=True)
 
@@ -140,7 +140,9 @@ def locate(lines, row):
 
 def cache_environment(root, statistics):
     # one cache for every tree; the trees sit under the base directory, so
-    # their paths never reach a cache key
+    # their paths never reach a cache key. Compiles that include Verilator's
+    # precompiled header are never cached, so little beyond the runtime
+    # library hits.
     return dict(os.environ, OBJCACHE="ccache", CCACHE_DIR=os.path.join(root, "build", "ccache"),
                 CCACHE_BASEDIR=root, CCACHE_NOHASHDIR="1", CCACHE_STATSLOG=statistics)
 
