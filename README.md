@@ -97,18 +97,28 @@ Debian, scapy from PyPI) and runs `make ci`. `make ci` runs lint, elab,
 test, coverage, formal and mutants side by side. The builds, test runs,
 proof tasks and mutants share one job slot per core (`CI_JOBS`, the core
 count by default) through the make jobserver, so no more jobs run than
-there are cores. The test verdicts of `make ci` come from the coverage run,
-which builds the testbench once with assertions and coverage on and runs
-every top-level test and unit testbench once. A failure, crash or time-out
-in that run fails the test target, as in `make test`, which is still there
-on its own. Each proof task is a target of its own (`make formal-<task>`,
-all of them by `make formal`), longest first. The mutant rows of one
-testbench are built together in a copy of the tree, each mutated line
-selected at run time by `+MUTANT=<n>` (see the test plan), because a
-mutated line changes the variables in Verilator's one model header and no
-object file of a per-row build is found again in ccache. Every target's
-log is kept in `build/ci`, and the run ends with a table of each target's
-result and wall time.
+there are cores. The coverage run and the mutants are started first,
+because each begins with a testbench build that its runs wait for. The
+proof tasks follow, longest first, and lint and elab come last.
+
+The test verdicts of `make ci` come from the coverage run, which builds
+the testbench once with assertions and coverage on and runs every
+top-level test and unit testbench once. A failure, crash or time-out in
+that run fails the test target, as in `make test`, which is still there on
+its own. Each proof task is a target of its own (`make formal-<task>`, all
+of them by `make formal`). Some tasks use smtbmc with bitwuzla, `abc bmc3`
+or btormc in place of smtbmc with yices, because it passed the same depth
+several times faster. The mutant rows of one testbench are built together
+in a copy of the tree, each mutated line selected at run time by
+`+MUTANT=<n>` (see the test plan), because a mutated line changes
+Verilator's one model header and with it every object file of the bench.
+ccache does not help there or in a clean clone, as it passes every compile
+that includes Verilator's precompiled header straight to the compiler.
+
+Every target's log is kept in `build/ci`, with its wall time and CPU time
+(user and system time of all its processes) in `<target>.times`. The run
+ends with a table of each target's result, wall time and CPU time, and the
+same for the whole run.
 
 | Target | What it does | Wall time in `make ci` |
 |---|---|---|
@@ -121,8 +131,10 @@ result and wall time.
 | `make test-long` | The long throughput runs, outside CI | about 17 and 8 CPU minutes |
 | `make synth`, `make synth-unit UNIT=<unit>`, `make pnr`, `make gl-rtl`, `make gl` | Synthesis and timing, layout and gate-level tests (see `syn/README.md`) | outside CI |
 
-The whole `bash .ci/run` took 32:47 on an 8-core machine that was also
-running a synthesis, with 221 CPU minutes in all (see the known issues for
+The wall times in the table are from the last full run of `bash .ci/run`,
+on an 8-core machine that was also running a synthesis, made before the
+proof engines and the output groups of the testbench build were changed.
+That run took 32:47, with 221 CPU minutes in all (see the known issues for
 2 cores).
 
 ## Measured results
