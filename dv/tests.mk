@@ -65,13 +65,13 @@ TB_DEPENDS += $(filter %.sv,$(TEST_BUILD_FLAGS))
 
 # random initial state needs unique x values at compile time
 #
-# Verilator joins the split C++ into output groups only when every group
-# gets at least four files of a kind. The plain build has about 70 slow
-# files, so 16 is the most groups that still join. Each compile loads the
-# 120 MB precompiled header, and joining cuts the CPU time of the build by
-# nearly half.
+# Verilator joins the split C++ into output groups only when there are
+# more than about five files of a kind per group. The plain build has 80
+# slow files, so it is joined at 12 groups and not at 16. Each compile loads
+# the 120 MB precompiled header, and joining cuts the CPU time of the build
+# by nearly half.
 VERILATOR_TB_FLAGS := --main --exe --timing --assert -O2 --timescale 1ps/1fs --x-assign unique --x-initial unique \
-	--output-split 12000 --output-split-cfuncs 3000 --output-groups 16 -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
+	--output-split 12000 --output-split-cfuncs 3000 --output-groups 12 -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
 	--top-module hg_tb_top -j $(TEST_JOBS)
 
 .PHONY: test test-top test-long test-build test-cases $(addprefix test-,$(TESTS) $(LONG_TESTS))
