@@ -133,7 +133,8 @@ same for the whole run.
 
 The wall times in the table are from the last full run of `bash .ci/run`,
 on an 8-core machine that was also running a synthesis, made before the
-proof engines and the output groups of the testbench build were changed.
+proof engines, the output groups and the optimization level of the
+testbench build were changed.
 That run took 32:47, with 221 CPU minutes in all (see the known issues for
 2 cores).
 
