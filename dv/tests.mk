@@ -64,9 +64,19 @@ TEST_TIMEOUT ?= 600
 TB_DEPENDS += $(filter %.sv,$(TEST_BUILD_FLAGS))
 
 # random initial state needs unique x values at compile time
+#
+# Verilator joins the split C++ into output groups only when there are
+# more than about five files of a kind per group. The plain build has 80
+# slow files, so it is joined at 12 groups and not at 16. Each compile loads
+# the 120 MB precompiled header, and joining cuts the CPU time of the build
+# by nearly half.
 VERILATOR_TB_FLAGS := --main --exe --timing --assert -O2 --timescale 1ps/1fs --x-assign unique --x-initial unique \
-	--output-split 12000 --output-split-cfuncs 3000 --output-groups 64 -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
+	--output-split 12000 --output-split-cfuncs 3000 --output-groups 12 -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
 	--top-module hg_tb_top -j $(TEST_JOBS)
+
+# -O2 in place of Verilator's -Os on the model's fast path runs the tests
+# 7 to 9% faster and costs 13 to 19% more compile time
+TEST_OPT_FAST ?= -O2
 
 .PHONY: test test-top test-long test-build test-cases $(addprefix test-,$(TESTS) $(LONG_TESTS))
 
@@ -75,13 +85,15 @@ VERILATOR_TB_FLAGS := --main --exe --timing --assert -O2 --timescale 1ps/1fs --x
 TEST_MAKE_JOBS = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j $(TEST_JOBS))
 
 # Verilator reads the sources by paths relative to the tree, so the C++ it
-# writes is the same in every copy of the tree and ccache finds it again
+# writes is the same in every copy of the tree. ccache still caches little
+# beyond the runtime library, because it hands every compile that includes the
+# precompiled header straight to the compiler.
 $(TEST_BIN): $(TB_DEPENDS)
 	@mkdir -p $(TEST_BUILD)
 	cd $(HG_ROOT) && HG_ROOT=. verilator $(VERILATOR_TB_FLAGS) -Mdir $(TEST_BUILD)/obj \
 		-f $(patsubst $(HG_ROOT)/%,%,$(TEST_FILELIST)) -Idv/tb $(patsubst $(HG_ROOT)/%,%,$(TB_SOURCES) $(TEST_BUILD_FLAGS)) \
 		> $(TEST_BUILD)/build.log 2>&1 || (tail -40 $(TEST_BUILD)/build.log; exit 1)
-	$(MAKE) --no-print-directory $(TEST_MAKE_JOBS) -C $(TEST_BUILD)/obj -f Vhg_tb_top.mk \
+	$(MAKE) --no-print-directory $(TEST_MAKE_JOBS) -C $(TEST_BUILD)/obj -f Vhg_tb_top.mk OPT_FAST=$(TEST_OPT_FAST) \
 		>> $(TEST_BUILD)/build.log 2>&1 || (tail -40 $(TEST_BUILD)/build.log; exit 1)
 
 $(TEST_BUILD)/cases/%.pcap: $(HG_ROOT)/dv/tests/cases/%.py
