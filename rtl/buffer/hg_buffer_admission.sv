@@ -155,10 +155,11 @@ module hg_buffer_admission
   assign charge_reserved = request_i && reserved_ok;
   assign charge_shared = request_i && !reserved_ok && shared_ok;
 
-  // returns are taken from the shared charge first. The entry's shared count
-  // is selected as the return arrives and corrected a cycle later for the
-  // charge and the return that land in between, which keeps the 81-way select
-  // out of the counter update.
+  // returns are taken from the shared charge first. A return is applied two
+  // cycles after it arrives: the entry's shared count is selected on arrival,
+  // corrected a cycle later for the charges and returns that land in between,
+  // and the split is registered before it reaches the counters. This keeps
+  // the 81-way select and the split arithmetic away from the counter bits.
   logic      return_q;
   hg_port_t  return_port_q;
   hg_class_e return_class_q;
@@ -166,10 +167,15 @@ module hg_buffer_admission
   count_t    return_selected_q;
   logic      return_charged_q;
   logic      return_repeated_q;
-  count_t    return_previous_q;
+  count_t    return_earlier_q;
+  logic      return_charged_now;
   count_t    return_shared_used;
-  count_t    return_from_shared;
-  count_t    return_from_reserved;
+
+  logic      apply_q;
+  hg_port_t  apply_port_q;
+  hg_class_e apply_class_q;
+  count_t    apply_from_shared_q;
+  count_t    apply_from_reserved_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -180,7 +186,7 @@ module hg_buffer_admission
       return_selected_q <= '0;
       return_charged_q  <= 1'b0;
       return_repeated_q <= 1'b0;
-      return_previous_q <= '0;
+      return_earlier_q  <= '0;
     end else begin
       return_q <= return_valid_i;
       return_port_q <= return_port_i;
@@ -191,18 +197,62 @@ module hg_buffer_admission
                         && request_class_i == return_class_i;
       return_repeated_q <= return_q && return_port_q == return_port_i
                         && return_class_q == return_class_i;
-      return_previous_q <= return_from_shared;
+      if (apply_q && apply_port_q == return_port_i && apply_class_q == return_class_i) begin
+        return_earlier_q <= apply_from_shared_q;
+      end else begin
+        return_earlier_q <= '0;
+      end
     end
   end
 
-  assign return_shared_used = return_selected_q + count_t'(return_charged_q)
-                            - (return_repeated_q ? return_previous_q : count_t'(0));
-  assign return_from_shared   = (return_cells_q < return_shared_used) ? return_cells_q
-                                                                       : return_shared_used;
-  assign return_from_reserved = return_cells_q - return_from_shared;
+  // split, once as the count stands and once with the charge of this cycle
+  count_t [1:0] split_shared;
+  count_t [1:0] split_reserved;
+
+  assign return_shared_used = return_selected_q + count_t'(return_charged_q) - return_earlier_q
+                            - (return_repeated_q ? apply_from_shared_q : count_t'(0));
+  assign return_charged_now = charge_shared && request_port_i == return_port_q
+                           && request_class_i == return_class_q;
+
+  always_comb begin
+    for (int unsigned variant = 0; variant < 2; variant++) begin
+      count_t available;
+      available = return_shared_used + count_t'(variant);
+      split_shared[variant] = (return_cells_q < available) ? return_cells_q : available;
+      split_reserved[variant] = return_cells_q - split_shared[variant];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      apply_q               <= 1'b0;
+      apply_port_q          <= '0;
+      apply_class_q         <= HG_TC_BE0;
+      apply_from_shared_q   <= '0;
+      apply_from_reserved_q <= '0;
+    end else begin
+      apply_q               <= return_q;
+      apply_port_q          <= return_port_q;
+      apply_class_q         <= return_class_q;
+      apply_from_shared_q   <= split_shared[return_charged_now];
+      apply_from_reserved_q <= split_reserved[return_charged_now];
+    end
+  end
+
+  count_t apply_shared_used;
+  count_t apply_reserved_used;
+
+  assign apply_shared_used   = shared_used_q[apply_port_q][apply_class_q];
+  assign apply_reserved_used = reserved_used_q[apply_port_q][apply_class_q];
 
   `HG_INVARIANT(a_return_selection, clk_i, rst_ni,
-                !return_q || return_shared_used == shared_used_q[return_port_q][return_class_q])
+                !return_q || return_shared_used == shared_used_q[return_port_q][return_class_q]
+                - ((apply_q && apply_port_q == return_port_q && apply_class_q == return_class_q)
+                   ? apply_from_shared_q : count_t'(0)))
+  `HG_INVARIANT(a_apply_shared_covered, clk_i, rst_ni,
+                !apply_q || apply_from_shared_q <= apply_shared_used)
+  `HG_INVARIANT(a_apply_reserved_covered, clk_i, rst_ni,
+                !apply_q || apply_from_reserved_q <= apply_reserved_used)
 
   // counters
   count_t [HG_PORTS-1:0][HG_CLASSES-1:0] reserved_used_d;
@@ -214,15 +264,15 @@ module hg_buffer_admission
         logic requested;
         logic returned;
         requested = request_port_i == hg_port_t'(port) && request_class_i == hg_class_e'(tclass);
-        returned  = return_q && return_port_q == hg_port_t'(port)
-                 && return_class_q == hg_class_e'(tclass);
+        returned  = apply_q && apply_port_q == hg_port_t'(port)
+                 && apply_class_q == hg_class_e'(tclass);
         reserved_used_d[port][tclass] = reserved_used_q[port][tclass];
         shared_used_d[port][tclass] = shared_used_q[port][tclass];
         if (requested && charge_reserved) reserved_used_d[port][tclass] += 1'b1;
         if (requested && charge_shared) shared_used_d[port][tclass] += 1'b1;
         if (returned) begin
-          reserved_used_d[port][tclass] -= return_from_reserved;
-          shared_used_d[port][tclass] -= return_from_shared;
+          reserved_used_d[port][tclass] -= apply_from_reserved_q;
+          shared_used_d[port][tclass] -= apply_from_shared_q;
         end
       end
     end
@@ -237,15 +287,12 @@ module hg_buffer_admission
       reserved_used_q <= reserved_used_d;
       shared_used_q <= shared_used_d;
       shared_total_q  <= shared_total_q + count_t'(charge_shared)
-                       - (return_q ? return_from_shared : count_t'(0));
+                       - (apply_q ? apply_from_shared_q : count_t'(0));
     end
   end
 
   `HG_ASSERT(a_request_class_legal, clk_i, rst_ni,
              !request_i || (request_class_i <= HG_TC_TT && 32'(request_port_i) < HG_PORTS))
-  `HG_ASSERT(
-      a_return_covered, clk_i, rst_ni,
-      !return_q || return_cells_q <= return_shared_used + reserved_used_q[return_port_q][return_class_q])
   `HG_ASSERT(a_shared_total_bounded, clk_i, rst_ni, shared_total_q <= count_t'(CELLS))
 
 endmodule
