@@ -46,12 +46,12 @@ module hg_queue_port
     logic     owned;
   } link_t;
 
-  typedef logic [HG_CELL_W:0] count_t;
-
+  localparam int unsigned COUNT_W = $clog2(CELLS + 1);
   localparam int unsigned LINK_W = $bits(link_t);
   localparam int unsigned CHECK_W = hg_secded_pkg::check_bits(LINK_W);
   localparam int unsigned CODE_W = LINK_W + CHECK_W + 1;
   localparam int unsigned ADDR_W = (CELLS > 1) ? $clog2(CELLS) : 1;
+  typedef logic [COUNT_W-1:0] count_t;
 
   function automatic count_t cells_of(hg_len_t length);
     logic [HG_LEN_W:0] rounded;
@@ -379,7 +379,7 @@ module hg_queue_port
         out_q <= '{
             in_port: out_port,
             tclass: hg_class_e'(out_queue),
-            cells: pending_q[out_queue][out_port]
+            cells: (HG_CELL_W + 1)'(pending_q[out_queue][out_port])
         };
       end else if (lost_ready_i) begin
         out_valid_q <= 1'b0;
