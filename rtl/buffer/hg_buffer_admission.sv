@@ -239,44 +239,55 @@ module hg_buffer_admission
     end
   end
 
+  // checks of the split
+  logic   apply_same_entry;
+  count_t return_entry_shared;
   count_t apply_shared_used;
   count_t apply_reserved_used;
 
-  assign apply_shared_used   = shared_used_q[apply_port_q][apply_class_q];
+  assign apply_shared_used = shared_used_q[apply_port_q][apply_class_q];
   assign apply_reserved_used = reserved_used_q[apply_port_q][apply_class_q];
+  assign apply_same_entry = apply_q && apply_port_q == return_port_q
+                         && apply_class_q == return_class_q;
+  assign return_entry_shared = shared_used_q[return_port_q][return_class_q]
+                             - (apply_same_entry ? apply_from_shared_q : count_t'(0));
 
   `HG_INVARIANT(a_return_selection, clk_i, rst_ni,
-                !return_q || return_shared_used == shared_used_q[return_port_q][return_class_q]
-                - ((apply_q && apply_port_q == return_port_q && apply_class_q == return_class_q)
-                   ? apply_from_shared_q : count_t'(0)))
+                !return_q || return_shared_used == return_entry_shared)
   `HG_INVARIANT(a_apply_shared_covered, clk_i, rst_ni,
                 !apply_q || apply_from_shared_q <= apply_shared_used)
   `HG_INVARIANT(a_apply_reserved_covered, clk_i, rst_ni,
                 !apply_q || apply_from_reserved_q <= apply_reserved_used)
 
-  // counters
+  // counters. The return is taken off first, from registers only, so the
+  // late request select just picks the count with or without one more cell.
   count_t [HG_PORTS-1:0][HG_CLASSES-1:0] reserved_used_d;
   count_t [HG_PORTS-1:0][HG_CLASSES-1:0] shared_used_d;
 
   always_comb begin
     for (int unsigned port = 0; port < HG_PORTS; port++) begin
       for (int unsigned tclass = 0; tclass < HG_CLASSES; tclass++) begin
-        logic requested;
-        logic returned;
+        logic   requested;
+        logic   returned;
+        count_t reserved_left;
+        count_t shared_left;
         requested = request_port_i == hg_port_t'(port) && request_class_i == hg_class_e'(tclass);
         returned  = apply_q && apply_port_q == hg_port_t'(port)
                  && apply_class_q == hg_class_e'(tclass);
-        reserved_used_d[port][tclass] = reserved_used_q[port][tclass];
-        shared_used_d[port][tclass] = shared_used_q[port][tclass];
-        if (requested && charge_reserved) reserved_used_d[port][tclass] += 1'b1;
-        if (requested && charge_shared) shared_used_d[port][tclass] += 1'b1;
-        if (returned) begin
-          reserved_used_d[port][tclass] -= apply_from_reserved_q;
-          shared_used_d[port][tclass] -= apply_from_shared_q;
-        end
+        reserved_left = reserved_used_q[port][tclass]
+                      - (returned ? apply_from_reserved_q : count_t'(0));
+        shared_left = shared_used_q[port][tclass] - (returned ? apply_from_shared_q : count_t'(0));
+        reserved_used_d[port][tclass] = (requested && charge_reserved) ? reserved_left + 1'b1
+                                                                       : reserved_left;
+        shared_used_d[port][tclass] = (requested && charge_shared) ? shared_left + 1'b1
+                                                                   : shared_left;
       end
     end
   end
+
+  count_t shared_total_left;
+
+  assign shared_total_left = shared_total_q - (apply_q ? apply_from_shared_q : count_t'(0));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -285,9 +296,8 @@ module hg_buffer_admission
       shared_total_q  <= '0;
     end else begin
       reserved_used_q <= reserved_used_d;
-      shared_used_q <= shared_used_d;
-      shared_total_q  <= shared_total_q + count_t'(charge_shared)
-                       - (apply_q ? apply_from_shared_q : count_t'(0));
+      shared_used_q   <= shared_used_d;
+      shared_total_q  <= charge_shared ? shared_total_left + 1'b1 : shared_total_left;
     end
   end
 
