@@ -339,6 +339,16 @@ module hg_queue_port
 
   assign out_load = out_found && (!out_valid_q || lost_ready_i);
 
+  // The sums are taken on the registered counts, and the late out_load only
+  // picks between them, because lost_ready_i arrives through the arbiter.
+  count_t [HG_PORTS-1:0] lost_sum;
+
+  always_comb begin
+    for (int unsigned port = 0; port < HG_PORTS; port++) begin
+      lost_sum[port] = pending_q[lost_queue][port] + lost_cells[port];
+    end
+  end
+
   always_comb begin
     owned_d       = owned_q;
     pending_d     = pending_q;
@@ -356,7 +366,11 @@ module hg_queue_port
       for (int unsigned port = 0; port < HG_PORTS; port++) begin
         owned_d[lost_queue][port] = '0;
         if (lost_cells[port] != '0) begin
-          pending_d[lost_queue][port] = pending_d[lost_queue][port] + lost_cells[port];
+          if (out_load && out_queue == lost_queue && out_port == hg_port_t'(port)) begin
+            pending_d[lost_queue][port] = lost_cells[port];
+          end else begin
+            pending_d[lost_queue][port] = lost_sum[port];
+          end
           pending_set_d[lost_queue][port] = 1'b1;
         end
       end
