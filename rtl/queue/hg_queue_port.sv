@@ -46,12 +46,12 @@ module hg_queue_port
     logic     owned;
   } link_t;
 
-  typedef logic [HG_CELL_W:0] count_t;
-
+  localparam int unsigned COUNT_W = $clog2(CELLS + 1);
   localparam int unsigned LINK_W = $bits(link_t);
   localparam int unsigned CHECK_W = hg_secded_pkg::check_bits(LINK_W);
   localparam int unsigned CODE_W = LINK_W + CHECK_W + 1;
   localparam int unsigned ADDR_W = (CELLS > 1) ? $clog2(CELLS) : 1;
+  typedef logic [COUNT_W-1:0] count_t;
 
   function automatic count_t cells_of(hg_len_t length);
     logic [HG_LEN_W:0] rounded;
@@ -339,6 +339,16 @@ module hg_queue_port
 
   assign out_load = out_found && (!out_valid_q || lost_ready_i);
 
+  // The sums are taken on the registered counts, and the late out_load only
+  // picks between them, because lost_ready_i arrives through the arbiter.
+  count_t [HG_PORTS-1:0] lost_sum;
+
+  always_comb begin
+    for (int unsigned port = 0; port < HG_PORTS; port++) begin
+      lost_sum[port] = pending_q[lost_queue][port] + lost_cells[port];
+    end
+  end
+
   always_comb begin
     owned_d       = owned_q;
     pending_d     = pending_q;
@@ -356,7 +366,11 @@ module hg_queue_port
       for (int unsigned port = 0; port < HG_PORTS; port++) begin
         owned_d[lost_queue][port] = '0;
         if (lost_cells[port] != '0) begin
-          pending_d[lost_queue][port] = pending_d[lost_queue][port] + lost_cells[port];
+          if (out_load && out_queue == lost_queue && out_port == hg_port_t'(port)) begin
+            pending_d[lost_queue][port] = lost_cells[port];
+          end else begin
+            pending_d[lost_queue][port] = lost_sum[port];
+          end
           pending_set_d[lost_queue][port] = 1'b1;
         end
       end
@@ -379,7 +393,7 @@ module hg_queue_port
         out_q <= '{
             in_port: out_port,
             tclass: hg_class_e'(out_queue),
-            cells: pending_q[out_queue][out_port]
+            cells: (HG_CELL_W + 1)'(pending_q[out_queue][out_port])
         };
       end else if (lost_ready_i) begin
         out_valid_q <= 1'b0;
