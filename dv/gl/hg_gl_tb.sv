@@ -14,7 +14,11 @@ module hg_gl_tb #(
   localparam integer LaneDepth = 8192;
   localparam integer FrameDepth = 16;
   localparam integer ByteDepth = 4096;
-  localparam integer TimeoutCycles = 200000;
+  localparam integer FrameWaitCycles = 3000;
+  localparam integer StrayWaitCycles = 500;
+  localparam integer ReadyHoldCycles = 100;
+  localparam integer MaxCycles = 8000;
+  localparam integer MaxErrors = 20;
 
   // registers and table commands
   localparam [15:0] RegId = 16'h0000;
@@ -75,6 +79,8 @@ module hg_gl_tb #(
 
   integer                errors;
   integer                core_cycles;
+  integer                progress_cycles;
+  string                 test_name;
 
   // the netlist has its sizes built in
 `ifdef HG_GL_NETLIST
@@ -327,17 +333,46 @@ module hg_gl_tb #(
   always @(negedge clk_core) begin
     if (rst_core_n && ^{host_in_tready, host_out_tvalid, awready, wready, bvalid, bresp,
                         arready, rvalid, rresp, irq} === 1'bx) begin
-      $display("ERROR unknown control output at core cycle %0d: ready %b %b %b %b valid %b %b %b",
+      $display("ERROR unknown control output at core cycle %0d: ready %b%b%b%b valid %b%b%b",
                core_cycles, host_in_tready, awready, wready, arready, host_out_tvalid, bvalid,
                rvalid);
+      $display("  bresp %b rresp %b irq %b", bresp, rresp, irq);
       errors = errors + 1;
     end
   end
 
   always @(negedge clk_tx) begin
     if (rst_tx_n && ^xgmii_txc === 1'bx) begin
-      $display("ERROR unknown XGMII transmit control lanes %b", xgmii_txc);
+      $display("ERROR unknown XGMII transmit control lanes %b at core cycle %0d", xgmii_txc,
+               core_cycles);
       errors = errors + 1;
+    end
+  end
+
+  task automatic finish_test;
+    begin
+      if (errors == 0) $display("TEST %s PASS", test_name);
+      else $display("TEST %s FAIL: %0d errors", test_name, errors);
+      $fflush;
+      $finish;
+    end
+  endtask
+
+  // The run is bounded in core cycles and shows its progress, because a
+  // netlist runs only a few core cycles a second in Icarus.
+  always @(negedge clk_core) begin
+    if (core_cycles % progress_cycles == 0) begin
+      $display("core cycle %0d at %0t", core_cycles, $time);
+      $fflush;
+    end
+    if (core_cycles >= MaxCycles) begin
+      $display("ERROR no result after %0d core cycles", core_cycles);
+      errors = errors + 1;
+      finish_test();
+    end
+    if (errors > MaxErrors) begin
+      $display("ERROR more than %0d errors, stopped at core cycle %0d", MaxErrors, core_cycles);
+      finish_test();
     end
   end
 
@@ -362,9 +397,9 @@ module hg_gl_tb #(
       waited  = 0;
       while (!b_fire) begin
         #1;
-        aw_fire = awvalid && awready;
-        w_fire  = wvalid && wready;
-        b_fire  = aw_done && w_done && bvalid;
+        aw_fire = awvalid && awready === 1'b1;
+        w_fire  = wvalid && wready === 1'b1;
+        b_fire  = aw_done && w_done && bvalid === 1'b1;
         if (b_fire && bresp !== 2'b00) begin
           $display("ERROR write 0x%04x: response %b", address, bresp);
           errors = errors + 1;
@@ -380,8 +415,9 @@ module hg_gl_tb #(
         end
         waited = waited + 1;
         if (waited > 1000) begin
-          $display("FATAL write 0x%04x: no response", address);
-          $finish;
+          $display("ERROR write 0x%04x: no response", address);
+          errors = errors + 1;
+          finish_test();
         end
       end
       bready = 1'b0;
@@ -403,8 +439,8 @@ module hg_gl_tb #(
       waited  = 0;
       while (!r_fire) begin
         #1;
-        ar_fire = arvalid && arready;
-        r_fire  = ar_done && rvalid;
+        ar_fire = arvalid && arready === 1'b1;
+        r_fire  = ar_done && rvalid === 1'b1;
         if (r_fire) begin
           data = rdata;
           if (rresp !== 2'b00) begin
@@ -419,8 +455,9 @@ module hg_gl_tb #(
         end
         waited = waited + 1;
         if (waited > 1000) begin
-          $display("FATAL read 0x%04x: no response", address);
-          $finish;
+          $display("ERROR read 0x%04x: no response", address);
+          errors = errors + 1;
+          finish_test();
         end
       end
       rready = 1'b0;
@@ -434,11 +471,11 @@ module hg_gl_tb #(
       axil_write(RegTblCommand, {24'd0, op});
       status = 32'd1;
       polls  = 0;
-      while (status[0] && polls < 1000) begin
+      while (status[0] !== 1'b0 && polls < 1000) begin
         axil_read(RegTblStatus, status);
         polls = polls + 1;
       end
-      if (status[0] || status[6:4] != 3'd0) begin
+      if (status[0] !== 1'b0 || status[6:4] !== 3'd0) begin
         $display("ERROR table command %0d: status 0x%08x", op, status);
         errors = errors + 1;
       end
@@ -468,11 +505,15 @@ module hg_gl_tb #(
   integer    waited;
   integer    total_expected;
   integer    total_seen;
+  integer    ready_cycle;
   reg [31:0] value;
 
   initial begin
     errors         = 0;
     core_cycles    = 0;
+    test_name      = $test$plusargs("reset_only") ? "gl_reset" : "gl_forwarding";
+    if (!$value$plusargs("progress=%d", progress_cycles)) progress_cycles = 250;
+    $timeformat(-9, 1, " ns", 0);
     awaddr         = 16'd0;
     awvalid        = 1'b0;
     wdata          = 32'd0;
@@ -504,19 +545,29 @@ module hg_gl_tb #(
     // ready once every table is cleared
     value  = 32'd0;
     waited = 0;
-    while (!value[0] && waited < 400) begin
+    while (value[0] !== 1'b1 && waited < 400) begin
       axil_read(RegStatus, value);
       waited = waited + 1;
     end
-    if (!value[0]) begin
-      $display("FATAL STATUS 0x%08x without READY", value);
-      $finish;
+    if (value[0] !== 1'b1) begin
+      $display("ERROR STATUS 0x%08x without READY", value);
+      errors = errors + 1;
+      finish_test();
     end
-    $display("ready at core cycle %0d", core_cycles);
+    ready_cycle = core_cycles;
+    $display("ready at core cycle %0d", ready_cycle);
     axil_read(RegId, value);
     if (value !== IdValue) begin
       $display("ERROR ID reads 0x%08x", value);
       errors = errors + 1;
+    end
+
+    // the reset check ends here, with the outputs watched a while longer
+    if (test_name == "gl_reset") begin
+      repeat (ReadyHoldCycles) @(negedge clk_core);
+      $display("RESULTS ready at core cycle %0d, control outputs known to core cycle %0d",
+               ready_cycle, core_cycles);
+      finish_test();
     end
 
     add_stream(MacToPort1, 1, 9'h002);
@@ -536,14 +587,14 @@ module hg_gl_tb #(
       total_expected = total_expected + expect_count[index];
     total_seen = 0;
     waited = 0;
-    while (total_seen < total_expected && waited < TimeoutCycles) begin
+    while (total_seen < total_expected && waited < FrameWaitCycles) begin
       @(negedge clk_core);
       waited = waited + 1;
       total_seen = 0;
       for (index = 0; index < MAC_PORTS; index = index + 1)
         total_seen = total_seen + seen_count[index];
     end
-    repeat (2000) @(negedge clk_core);
+    repeat (StrayWaitCycles) @(negedge clk_core);
     total_seen = 0;
     for (index = 0; index < MAC_PORTS; index = index + 1)
       total_seen = total_seen + seen_count[index];
@@ -554,9 +605,7 @@ module hg_gl_tb #(
 
     $display("RESULTS frames sent 6, expected %0d, seen %0d, core cycles %0d", total_expected,
              total_seen, core_cycles);
-    if (errors == 0) $display("TEST gl_forwarding PASS");
-    else $display("TEST gl_forwarding FAIL: %0d errors", errors);
-    $finish;
+    finish_test();
   end
 
 endmodule
