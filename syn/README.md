@@ -13,8 +13,9 @@ as `hg_policer`. The flow is found through `FLOW_HOME` (default
 | `make synth-unit UNIT=hg_policer` | the same for one unit as top | `build/syn/<unit>/` |
 | `make pnr` | lays out each unit of `PNR_UNITS` in turn and checks the result (see Layout) | `build/syn/pnr/<unit>/` |
 | `make pnr-unit UNIT=hg_mac` | the same for one unit | `build/syn/pnr/<unit>/` |
-| `make gl` | synthesizes `hg_top` at reduced sizes and runs the gate-level forwarding test in Icarus Verilog | `build/syn/gl/`, `build/gl/netlist.log` |
-| `make gl-rtl` | runs the gate-level testbench on the RTL at the same sizes in Verilator | `build/gl/rtl.log` |
+| `make gl-synth` | synthesizes `hg_top` at the reduced sizes of the gate-level tests | `build/syn/gl/` |
+| `make gl` | runs `make gl-reset` and `make gl-forwarding` on that netlist in Icarus Verilog (see Gate-level simulation) | `build/gl/` |
+| `make gl-rtl` | runs the gate-level testbench on the RTL at the same sizes in Verilator | `build/gl/rtl_reset.log`, `build/gl/rtl.log` |
 
 The timing summary of a run is `reports/asap7/<top>/base/hg_timing_synth.rpt`
 below the result folder (`hg_timing_final.rpt` after layout). It gives the
@@ -187,23 +188,76 @@ minimum output delay only after layout.
 
 ## Gate-level simulation
 
-`make gl` synthesizes `hg_top` through the same flow at the sizes of
+`make gl-synth` synthesizes `hg_top` through the same flow at the sizes of
 `GL_SIZES` (two MAC ports, 512 cells, 16 streams, 8 buckets and 16 dispatch
-entries) into `build/syn/gl/`, and simulates the netlist in Icarus Verilog
-with the PDK's cell models (`*RVT*.v` and `empty.v`) and the register-file
-models of `models/`. The simulation has no delays, and every flop and macro
-line starts at X.
+entries) into `build/syn/gl/`. The netlist has 523,998 cells, and the run
+takes one and a half to two hours on a loaded machine. The simulation
+targets never start a synthesis. They fail when the netlist is missing and
+warn when an RTL file is newer than it.
+
+The netlist is simulated in Icarus Verilog with the PDK's cell models
+(`*RVT*.v` and `empty.v`) and the register-file models of `models/`. The
+simulation has no delays, and every flop and macro line starts at X.
+
+| Target | What it runs | Log |
+|---|---|---|
+| `make gl-reset` | the netlist through reset release and initialization | `build/gl/gl_reset.log` |
+| `make gl-forwarding` | the forwarding test on the netlist | `build/gl/gl_forwarding.log` |
+| `make gl` | both of the above, sharing one Icarus build | as above |
+| `make gl-rtl` | both tests on the RTL in Verilator | `build/gl/rtl_reset.log`, `build/gl/rtl.log` |
 
 The top-level testbench assumes eight ports and uses classes and queues, so
-the netlist runs a testbench of its own, `dv/gl/hg_gl_tb.sv`. It waits for
-`READY`, writes two streams and their keys through AXI4-Lite, and sends five
-frames between the two ports and one frame with an unknown address. Every
-frame on the XGMII transmit pins is compared with bytes and an FCS computed
-in the testbench. From the release of reset onwards it fails on an unknown
-value on any ready or valid output, AXI4-Lite response, the interrupt or an
-XGMII transmit control lane. `make gl-rtl` runs the same testbench on the
-RTL in Verilator, so a testbench fault can be told apart from a netlist
-fault.
+the netlist runs a testbench of its own, `dv/gl/hg_gl_tb.sv`. It releases
+every reset together, polls `STATUS` until `READY` and reads `ID`. With
+`+reset_only` (`make gl-reset`) it stops 100 core cycles later. Otherwise it
+writes two streams and their keys through AXI4-Lite and sends five frames
+between the two ports and one frame with an unknown address. Every frame on
+the XGMII transmit pins is compared with bytes and an FCS computed in the
+testbench, and between frames every transmit lane must carry an idle or
+error character. It then waits 500 core cycles for stray frames.
+
+From the release of reset onwards both tests fail on an unknown value on
+any of these outputs:
+
+| Outputs | Sampled |
+|---|---|
+| `host_in_tready_o`, `host_out_tvalid_o` | every core cycle |
+| `s_axil_awready_o`, `s_axil_wready_o`, `s_axil_arready_o`, `s_axil_bvalid_o`, `s_axil_rvalid_o` | every core cycle |
+| `s_axil_bresp_o`, `s_axil_rresp_o`, also while their valid is low | every core cycle |
+| `irq_o` | every core cycle |
+| `xgmii_txc_o`, every lane of both ports | every transmit clock |
+
+The XGMII transmit pins come from flops without a reset (`txd_q` and
+`txc_q` of `hg_mac_tx`), which load error characters on every transmit
+clock edge while the port is not running. They are unknown from the start
+of the simulation up to the first transmit clock edge, even with
+`rst_tx_ni` low, and are checked only after its release.
+
+Each run is bounded twice. The testbench fails at core cycle 8,000, after
+20 errors, or when the frames have not arrived 3,000 core cycles after they
+were queued. `GL_RESET_TIMEOUT` and `GL_FORWARDING_TIMEOUT` (3,600 and
+7,200 s) limit the wall time of each run, and a time-out is written to the
+log and fails the target. A line with the core cycle and the simulated time
+is printed every `GL_PROGRESS` core cycles (50), so a slow run can be told
+apart from a hang.
+
+Icarus was chosen over Verilator after the measurements below. Verilator
+5.052 builds the cell models, UDP tables included, and ignores their
+specify blocks. It is two-state, so it cannot start the netlist from X, and
+its C++ build grows with the flat netlist. The probes ran random data on
+every receive lane and transmit word of `hg_mac`, which toggles more of the
+logic than the forwarding test does.
+
+| Netlist | Cells | Simulator | Build | Core cycles per CPU second |
+|---|---|---|---|---|
+| `hg_mac` | 9,283 | Icarus 13 | 2 s | 290 |
+| 8 x `hg_mac`, flattened | 74,264 | Icarus 13 | 7 s, 0.8 GB | 23 |
+| 8 x `hg_mac`, flattened | 74,264 | Verilator, C++ at `-Os` | 29 CPU minutes, 1.9 GB | 770 |
+| 8 x `hg_mac`, flattened | 74,264 | Verilator, C++ at `-O0` | 6 CPU minutes, 1.9 GB | 106 |
+
+Scaled by cell count, a Verilator build of the reduced `hg_top` would take
+some 13 GB of memory and three and a half CPU hours at `-Os`, which the
+shared machine cannot spare.
 
 ## Limits
 
