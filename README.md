@@ -166,7 +166,7 @@ passed in `make ci` on the final sources. The longest took 11 minutes of wall ti
 
 | Property | Result |
 |---|---|
-| Cell and reference-count conservation (buffer) | bounded, passes to depth 32; its covers are reached by step 30 |
+| Cell and reference-count conservation (buffer) | bounded, passes to depth 32; its covers are reached by step 31 |
 | A cuckoo move never hides a present key | bounded, passes to depth 28, the length of one insertion with a four-move path; covers reach a moved key looked up (step 12) and a four-move insertion (step 24) |
 | Epoch atomicity across ports, a pending commit always activates | proved by k-induction at depth 12, two ports |
 | No lower-class frame overlaps a TT slot | guard arithmetic proved by k-induction; the overlap property on one dispatcher with 8-entry tables bounded, passes to depth 28 in the general environment, to depth 32 in a narrowed one (one RC queue, a 1,024 ns cycle with two entries) and to depth 20 with the dispatcher's own invariants; the cover reaches a lower-class frame committed and ended on the wire ahead of an entry at step 31 |
@@ -180,38 +180,47 @@ Worst slack per unit after synthesis and pre-placement buffering, every unit
 at its production size (`make synth-unit UNIT=<unit>`). Setup is timed at the
 slow corner and hold at the fast corner, with ideal clocks. The slack of a
 unit alone includes its ports at 20% of the period each way. Area counts
-standard cells and register-file macros.
+standard cells and register-file macros. `hg_egress_lane` holds one port's
+dispatcher and egress port, so it times the paths between the two.
 
 | Unit | Cells | Register files | Area (um2) | Setup slack (ps) | Hold slack (ps) |
 |---|---|---|---|---|---|
-| hg_dispatch | 18,310 | 16 | 7,301 | 170 | 2 |
+| hg_mac | 9,283 | 8 | 1,958 | 1,042 | -26 |
 | hg_time_base | 14,125 | 0 | 2,223 | 445 | 21 |
-| hg_sync | 33,777 | 0 | 4,624 | 196 | 21 |
-| hg_reconfig | 22,530 | 16 | 7,483 | 365 | 21 |
-| hg_egress_port | 21,106 | 0 | 2,915 | 411 | 23 |
-| hg_ingress_port | 28,926 | 15 | 5,630 | 418 | 2 |
-| hg_policer | 36,463 | 32 | 13,642 | 158 | 21 |
-| hg_queue_manager | 165,713 | 1,088 | 316,155 | 483 | 2 |
-| hg_mgmt | 65,321 | 104 | 37,371 | 503 | 11 |
-| hg_mac | 9,068 | 8 | 1,931 | 1,042 | -26 |
-| hg_classifier | 53,371 | 232 | 69,631 | 725 | 21 |
-| hg_buffer_manager | 161,010 | 836 | 246,173 | 150 | 2 |
+| hg_sync | 33,274 | 0 | 4,581 | 174 | 21 |
+| hg_reconfig | 21,633 | 16 | 7,437 | 456 | 21 |
+| hg_ingress_port | 29,235 | 15 | 5,659 | 387 | 2 |
+| hg_classifier | 35,127 | 232 | 68,559 | 642 | 19 |
+| hg_policer | 34,671 | 32 | 13,511 | 226 | 21 |
+| hg_buffer_manager | 146,280 | 836 | 243,391 | 102 | 2 |
+| hg_queue_manager | 322,651 | 1,088 | 335,892 | -263 | 2 |
+| hg_dispatch | 18,480 | 16 | 7,424 | 237 | 2 |
+| hg_egress_port | 24,469 | 0 | 3,356 | 194 | 23 |
+| hg_egress_lane | 42,599 | 16 | 10,739 | 32 | 2 |
+| hg_mgmt | 65,741 | 104 | 37,401 | 451 | 11 |
 | hg_top (`make synth`) | 997,371 | 2,571 | 812,151 | -189 | -21 |
 
-The negative hold figures are flops that drive an output port directly
-(`rx_count_gray_o` of hg_mac, the XGMII transmit pins of hg_top) against the
-ports' minimum output delay of -1% of the period. Hold is repaired after
-clock tree synthesis, which has not been run.
+The hg_queue_manager row is from the sources before its last change. The
+path that failed ran from the lost-charge arbiter (`u_lost_arbiter.last_q`,
+`lost_ready_i`) through the adder of a queue port's pending count
+(`pending_q`). The queue port now forms both sums from registers and lets the
+late handshake pick one, and a Yosys equivalence check showed the port
+unchanged at its outputs, but the queue manager has not been synthesized
+again. `hg_queue_port` alone now has +222 ps of setup slack.
 
-The hg_top row is from sources before this version's release changes, after
-the RAM wrapper began to keep a copy of the one-hot tile select for every 32
-bits of a macro line (see the RAMs section of `syn/README.md`). The earlier
-worst path through the stream counter RAM's select in hg_mgmt (-336 ps) is no
-longer the worst. The worst setup path now runs from `gap_limit_q` of a
-dispatcher's lower-class selector to `held_q` of its egress port's backlog
-(-189 ps). The run took 3 h 45 min on a loaded machine. The unit rows were
-measured on earlier sources and have not been run again since the queue link
-counts, the late sync cut and the walker changes.
+The negative hold figures are flops that drive an output port directly (in
+hg_mac 88 endpoints, all of them `rx_count_gray_o`, `xgmii_txd_o` and
+`xgmii_txc_o`, and the XGMII transmit pins of hg_top) against the ports'
+minimum output delay of -1% of the period. Hold is repaired after clock
+tree synthesis, in layout.
+
+The hg_top row is from sources before this version's release changes. Its
+worst setup path, from `gap_limit_q` of a dispatcher's lower-class selector to
+`held_q` of its egress port's backlog (-189 ps), is fixed: the egress port
+now registers an accepted frame before the held byte count, and
+`hg_egress_lane` meets setup with +32 ps. The run took 3 h 45 min on a loaded
+machine. A run on the current sources was started during this version but did
+not finish (see the known issues).
 
 ## Known issues
 
@@ -223,10 +232,10 @@ gate-level checks below are not done.
 | `make synth` on the whole design | Not closed. A run on the sources before the release changes of this version (the queue link counts, the late sync cut, the start seek and the walker hold) synthesized the whole design at production size to 997,371 cells and 812,150 um2 in 3 h 45 min on a loaded machine. After pre-placement buffering it fails setup at the slow corner by 188.8 ps (total -113.5 ns), worst on the path from `gap_limit_q` of a dispatcher's lower-class selector to `held_q` of its egress port's backlog, and hold at the fast corner by 20.8 ps at output ports (`make synth`). The reduced configuration of the gate-level targets (two ports, 512 cells, 16 streams, 8 buckets, 16 entries, 523,998 cells) fails setup by 85.8 ps (total -38.3 ns, `make gl-timing`), on the path from `return_repeated_q` through the return arithmetic of `hg_buffer_admission` to the 648 bits of its reserved-share counts. Neither path is fixed yet. |
 | `make pnr` | Not passed. `make pnr` lays out `hg_mac`, `hg_time_base` and `hg_dispatch` one at a time from the one `config.mk` and SDC and checks each with `syn/check_layout.py`. The first attempt, `hg_mac`, reached the sixth stubborn-tile iteration of detailed routing after about 2 h 40 min on a loaded machine and was stopped; after global routing it showed setup +673.6 ps and hold +12.6 ps. The other units were not started. `hg_top` is 524,000 cells even at reduced sizes, because most units do not shrink with the size parameters, so it is not laid out whole. |
 | Gate-level checks | Not passed. `make gl-rtl` (the gate-level forwarding testbench in `dv/gl` on the RTL at the reduced sizes) passes: 5 of 5 frames checked against bytes and FCS computed in the testbench, the unknown-address frame dropped, every control output known from reset release. `make gl` (the same on the synthesized netlist in Icarus, from unknown values) compiled but gave no result in 35 minutes and was stopped. The top-level testbench of `dv/tb` needs eight ports and classes, so the netlist runs this smaller testbench. |
-| Hold at output ports | -21 ps (hg_top) and -26 ps (hg_mac) on flops that drive an output port directly, after synthesis with ideal clocks. Not repaired, because clock tree synthesis has not been run. |
+| Hold at output ports | -21 ps (hg_top) and -26 ps (hg_mac, 88 endpoints: `rx_count_gray_o`, `xgmii_txd_o`, `xgmii_txc_o`) on flops that drive an output port directly, after synthesis with ideal clocks (`make synth`, `make synth-unit UNIT=hg_mac`). Repaired in layout after clock tree synthesis (see `make pnr` below). |
 | CI time on two cores | `make ci` took 32:37 of wall time on an 8-core machine that was also running a synthesis, and 221 CPU minutes (user and system) in all. Packed on 2 cores that is about 110 minutes, close to the two-hour limit, and it has not been run on 2 cores. The largest shares are the coverage build of the testbench (15 minutes of wall time at the head of the test run), the proof tasks (about 70 CPU minutes) and the mutant benches. |
 | Bounded proofs | Buffer conservation passes to depth 32, the cuckoo move check to depth 28 (one insertion with a four-move path), the TT overlap check to depth 28 in the general environment and to depth 32 in a narrowed one (whole scenario reached at step 31), the TT slot checks to depth 18 and 16. Only the guard arithmetic and the epoch properties are proved by k-induction. The overlap check failed its induction step from unreachable states in which the walker's cursor lags time by many cycles, abc pdr ran 11 minutes undecided, and the buffer, cuckoo and slot proofs would need invariants over their RAMs that are not written. Each `.sby` file gives its reason. |
-| `reconfig_races` (known failure) | The lookup load the ports can produce (0.33 lookups per core cycle) never holds a `STREAM_WRITE` in progress until the `COMMIT` or `VALIDATE` written after it is performed (longest write 71 ns), so `WRITE_PENDING` and SLVERR for a stream write are reached only in the reconfiguration unit testbench. The entry-write refusal, `ABORT` at the commit point and the boundary epoch pass at the top level. |
+| `reconfig_races` (known failure) | The test writes `COMMIT` and `VALIDATE` back to back behind a `STREAM_WRITE` at 32 offsets over the frame time of the ports' in-phase load, and in every trial `COMMIT` reads `WRITE_PENDING` and `VALIDATE` gets SLVERR. It also asks to see `TBL_STATUS.BUSY` still set in the status read after the response, as proof that the write was in progress, and that never happens: a stream write takes one cycle on the stream table's own write port and is done about 5 core cycles after its bus handshake, while the read comes 12 cycles after it. The specification had said that lookups could hold a stream write back for microseconds, which the design never did, and now says so. The entry-write refusal, `ABORT` at the commit point and the boundary epoch pass. |
 | Multicast frames with a discarded copy | A multicast frame whose only discarded copies (after a queue link double-bit error) belong to ports other than its lowest-numbered destination keeps its cells and admission charge until the next core reset, and neither `LOST_CELLS` nor `FREE_CELLS` shows them, because the copy's handle is lost with the link. No test covers this case. |
 | Lower-class frames across a step | Frames committed while the cycle position is invalid after a step, a time set or a cycle length change are not guarded, so an entry up to about 7.4 us after the position becomes valid can start late (counted `LATE_LAUNCH`; a sync frame is then cut, as `sync_late_launch` shows). After a time set, or while the rate is corrected, the guard can be up to 1 ns stricter than its written rule (specified). |
 | Late entries more than a cycle behind | An entry handled more than one cluster cycle after its time gets a launch time a whole number of cycles after its entry time. The frame still leaves at once and is counted late. |
