@@ -5,8 +5,8 @@ GL_NETLIST := $(GL_WORK)/results/asap7/hg_top/base/1_2_yosys.v
 GL_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GL_MODELS := $(wildcard $(HG_ROOT)/syn/models/*.v)
 GL_TB := $(HG_ROOT)/dv/gl/hg_gl_tb.sv
-GL_RESET_TIMEOUT ?= 3600
-GL_FORWARDING_TIMEOUT ?= 7200
+GL_RESET_TIMEOUT ?= 1800
+GL_FORWARDING_TIMEOUT ?= 3600
 GL_PROGRESS ?= 50
 
 .PHONY: gl gl-reset gl-forwarding gl-rtl gl-synth gl-timing
@@ -54,7 +54,7 @@ gl_run = log=$(GL_BUILD)/$(1).log; start=$$(date +%s); \
   timeout $(2) vvp -n $(GL_BUILD)/netlist.vvp +progress=$(GL_PROGRESS) $(3) > $$log 2>&1; \
   [ $$? -ne 124 ] || echo "TIMEOUT after $(2) s" >> $$log; \
   echo "wall time $$(($$(date +%s) - start)) s" >> $$log; \
-  tail -3 $$log; grep -q "^TEST $(1) PASS" $$log
+  grep -E "^(ERROR|RESULTS|TEST|TIMEOUT|wall)" $$log | tail -6; grep -q "^TEST $(1) PASS" $$log
 
 gl-reset: $(GL_BUILD)/netlist.vvp
 	@$(call gl_run,gl_reset,$(GL_RESET_TIMEOUT),+reset_only)

@@ -190,10 +190,11 @@ minimum output delay only after layout.
 
 `make gl-synth` synthesizes `hg_top` through the same flow at the sizes of
 `GL_SIZES` (two MAC ports, 512 cells, 16 streams, 8 buckets and 16 dispatch
-entries) into `build/syn/gl/`. The netlist has 523,998 cells, and the run
-takes one and a half to two hours on a loaded machine. The simulation
-targets never start a synthesis. They fail when the netlist is missing and
-warn when an RTL file is newer than it.
+entries) into `build/syn/gl/`. The netlist has 607,393 cells (111,232 um2),
+of which 108,595 are flops and 129 register-file macros, and the synthesis
+took 1 h 56 min (43 CPU minutes) on a loaded machine. The simulation targets
+never start a synthesis. They fail when the netlist is missing and warn
+when an RTL file is newer than it.
 
 The netlist is simulated in Icarus Verilog with the PDK's cell models
 (`*RVT*.v` and `empty.v`) and the register-file models of `models/`. The
@@ -235,17 +236,31 @@ of the simulation up to the first transmit clock edge, even with
 
 Each run is bounded twice. The testbench fails at core cycle 8,000, after
 20 errors, or when the frames have not arrived 3,000 core cycles after they
-were queued. `GL_RESET_TIMEOUT` and `GL_FORWARDING_TIMEOUT` (3,600 and
-7,200 s) limit the wall time of each run, and a time-out is written to the
+were queued. `GL_RESET_TIMEOUT` and `GL_FORWARDING_TIMEOUT` (1,800 and
+3,600 s) limit the wall time of each run, and a time-out is written to the
 log and fails the target. A line with the core cycle and the simulated time
 is printed every `GL_PROGRESS` core cycles (50), so a slow run can be told
 apart from a hang.
 
+### Results
+
+Both netlist targets pass on the netlist above. The Icarus build took 88 s
+with a peak of 7.3 GB, and each simulation holds 2.7 GB. Core cycles are
+counted from time zero, and reset is released at core cycle 23.
+
+| Target | Core cycles | Result | Wall time of the run |
+|---|---|---|---|
+| `make gl-reset` | 646 | `READY` at core cycle 542, `ID` read back, every control output known | 372 s |
+| `make gl-forwarding` | 1,660 | 5 of 5 frames match their bytes and FCS, the unknown-address frame dropped, no unknown control output | 852 s |
+| `make gl-rtl` | 646 and 1,660 | both pass, `READY` at the same core cycle | under 1 s each |
+
+### Choice of simulator
+
 Icarus was chosen over Verilator after the measurements below. Verilator
 5.052 builds the cell models, UDP tables included, and ignores their
 specify blocks. It is two-state, so it cannot start the netlist from X, and
-its C++ build grows with the flat netlist. The probes ran random data on
-every receive lane and transmit word of `hg_mac`, which toggles more of the
+its C++ build grows with the flat netlist. The `hg_mac` probes ran random
+data on every receive lane and transmit word, which toggles more of the
 logic than the forwarding test does.
 
 | Netlist | Cells | Simulator | Build | Core cycles per CPU second |
@@ -254,22 +269,21 @@ logic than the forwarding test does.
 | 8 x `hg_mac`, flattened | 74,264 | Icarus 13 | 7 s, 0.8 GB | 23 |
 | 8 x `hg_mac`, flattened | 74,264 | Verilator, C++ at `-Os` | 29 CPU minutes, 1.9 GB | 770 |
 | 8 x `hg_mac`, flattened | 74,264 | Verilator, C++ at `-O0` | 6 CPU minutes, 1.9 GB | 106 |
+| reduced `hg_top`, forwarding test | 607,393 | Icarus 13 | 88 s, 7.3 GB | 2.0 |
 
 Scaled by cell count, a Verilator build of the reduced `hg_top` would take
-some 13 GB of memory and three and a half CPU hours at `-Os`, which the
-shared machine cannot spare.
+some 15 GB of memory and four CPU hours at `-Os`, which the shared machine
+cannot spare. No Verilator build of it was tried.
 
 ## Limits
 
 The whole design is far above 40,000 cells, and most of it does not shrink
 with the size parameters (an ingress port alone is about 29,000 cells), so
-`hg_top` is not laid out even at the reduced sizes of `make gl`. About 30,000
+`hg_top` is not laid out even at the reduced sizes of `make gl-synth`. About 30,000
 cells route in an hour on an unloaded machine, and 60,000 cells need about
 18 GB, so `PNR_UNITS` holds the MAC, the time base and a dispatcher, the
 smallest units that cover the XGMII clocks, the crossings and the
 register-file macros.
 
-`make pnr` and `make gl` have not yet completed a run. The first layout of
-`hg_mac` took more than two hours up to detailed routing on a loaded
-machine, and the reduced `hg_top` of `make gl` has 523,998 cells after
-synthesis (98,871 um2).
+`make pnr` has not yet completed a run. The first layout of `hg_mac` took
+more than two hours up to detailed routing on a loaded machine.
