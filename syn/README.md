@@ -244,11 +244,12 @@ apart from a hang.
 
 ### Results
 
-Both netlist targets pass on the netlist above. The Icarus build took 88 s
-with a peak of 7.3 GB, and each simulation holds 2.7 GB. Core cycles are
-counted from time zero, and reset is released at core cycle 23.
+Both netlist targets pass on the netlist above, run alone and again side by
+side as `make -j2 gl` (506 and 1,131 s). The Icarus build took 88 s with a
+peak of 7.3 GB, and each simulation holds 2.7 GB. Core cycles are counted
+from time zero, and reset is released at core cycle 23.
 
-| Target | Core cycles | Result | Wall time of the run |
+| Target | Core cycles | Result | Wall time, run alone |
 |---|---|---|---|
 | `make gl-reset` | 646 | `READY` at core cycle 542, `ID` read back, every control output known | 372 s |
 | `make gl-forwarding` | 1,660 | 5 of 5 frames match their bytes and FCS, the unknown-address frame dropped, no unknown control output | 852 s |
