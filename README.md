@@ -129,7 +129,7 @@ same for the whole run.
 | `make formal` | SymbiYosys proofs, 17 tasks | 0:02 to 10:53 per task |
 | `make mutants` | Planted one-line faults, each run against its test | 19:05 |
 | `make test-long` | The long throughput runs, outside CI | about 17 and 8 CPU minutes |
-| `make synth`, `make synth-unit UNIT=<unit>`, `make pnr`, `make gl-rtl`, `make gl` | Synthesis and timing, layout and gate-level tests (see `syn/README.md`) | outside CI |
+| `make synth`, `make synth-unit UNIT=<unit>`, `make pnr`, `make gl-synth`, `make gl` (`make gl-reset` and `make gl-forwarding`), `make gl-rtl` | Synthesis and timing, layout and gate-level tests (see `syn/README.md`) | outside CI |
 
 The wall times in the table are from the last full run of `bash .ci/run`,
 on an 8-core machine that was also running a synthesis, made before the
@@ -231,7 +231,7 @@ gate-level checks below are not done.
 |---|---|
 | `make synth` on the whole design | Not closed. A run on the sources before the release changes of this version (the queue link counts, the late sync cut, the start seek and the walker hold) synthesized the whole design at production size to 997,371 cells and 812,150 um2 in 3 h 45 min on a loaded machine. After pre-placement buffering it fails setup at the slow corner by 188.8 ps (total -113.5 ns), worst on the path from `gap_limit_q` of a dispatcher's lower-class selector to `held_q` of its egress port's backlog, and hold at the fast corner by 20.8 ps at output ports (`make synth`). The reduced configuration of the gate-level targets (two ports, 512 cells, 16 streams, 8 buckets, 16 entries, 523,998 cells) fails setup by 85.8 ps (total -38.3 ns, `make gl-timing`), on the path from `return_repeated_q` through the return arithmetic of `hg_buffer_admission` to the 648 bits of its reserved-share counts. Neither path is fixed yet. |
 | `make pnr` | Not passed. `make pnr` lays out `hg_mac`, `hg_time_base` and `hg_dispatch` one at a time from the one `config.mk` and SDC and checks each with `syn/check_layout.py`. The first attempt, `hg_mac`, reached the sixth stubborn-tile iteration of detailed routing after about 2 h 40 min on a loaded machine and was stopped; after global routing it showed setup +673.6 ps and hold +12.6 ps. The other units were not started. `hg_top` is 524,000 cells even at reduced sizes, because most units do not shrink with the size parameters, so it is not laid out whole. |
-| Gate-level checks | Not passed. `make gl-rtl` (the gate-level forwarding testbench in `dv/gl` on the RTL at the reduced sizes) passes: 5 of 5 frames checked against bytes and FCS computed in the testbench, the unknown-address frame dropped, every control output known from reset release. `make gl` (the same on the synthesized netlist in Icarus, from unknown values) compiled but gave no result in 35 minutes and was stopped. The top-level testbench of `dv/tb` needs eight ports and classes, so the netlist runs this smaller testbench. |
+| Gate-level netlist | Passed on the reduced netlist of `make gl-synth` (two ports, 512 cells, 16 streams, 8 buckets, 16 entries; 607,393 cells and 129 register files), synthesized from the sources before this version's timing changes (the egress backlog, the buffer admission return and the queue port's lost-charge sums), which were not synthesized for it again. `make gl-reset` starts the netlist from X in Icarus and finds every control output known from reset release, the block ready at core cycle 542 (646 cycles, 372 s). `make gl-forwarding` passes the gate-level forwarding test on the netlist in Icarus: 5 of 5 frames checked against bytes and FCS computed in the testbench, the unknown-address frame dropped (1,660 cycles, 852 s). The top-level testbench of `dv/tb` needs eight ports and is not run on a netlist. |
 | Hold at output ports | -21 ps (hg_top) and -26 ps (hg_mac, 88 endpoints: `rx_count_gray_o`, `xgmii_txd_o`, `xgmii_txc_o`) on flops that drive an output port directly, after synthesis with ideal clocks (`make synth`, `make synth-unit UNIT=hg_mac`). Repaired in layout after clock tree synthesis (see `make pnr` below). |
 | CI time on two cores | `make ci` took 32:37 of wall time on an 8-core machine that was also running a synthesis, and 221 CPU minutes (user and system) in all. Packed on 2 cores that is about 110 minutes, close to the two-hour limit, and it has not been run on 2 cores. The largest shares are the coverage build of the testbench (15 minutes of wall time at the head of the test run), the proof tasks (about 70 CPU minutes) and the mutant benches. |
 | Bounded proofs | Buffer conservation passes to depth 32, the cuckoo move check to depth 28 (one insertion with a four-move path), the TT overlap check to depth 28 in the general environment and to depth 32 in a narrowed one (whole scenario reached at step 31), the TT slot checks to depth 18 and 16. Only the guard arithmetic and the epoch properties are proved by k-induction. The overlap check failed its induction step from unreachable states in which the walker's cursor lags time by many cycles, abc pdr ran 11 minutes undecided, and the buffer, cuckoo and slot proofs would need invariants over their RAMs that are not written. Each `.sby` file gives its reason. |
