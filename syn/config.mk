@@ -44,9 +44,15 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # layout
-export CORE_UTILIZATION ?= 40
+export CORE_UTILIZATION ?= 20
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
-export PLACE_DENSITY ?= 0.55
-export MACRO_PLACE_HALO = 2 2
+export PLACE_DENSITY ?= 0.45
 export TNS_END_PERCENT = 100
+
+# The register files have all 154 pins on one edge at every other M4 track,
+# so each macro keeps 8 um free on both sides for the router to fan them out.
+export MACRO_PLACE_HALO = 8 4
+
+# end on a violation count rather than iterate on stubborn tiles
+export DETAILED_ROUTE_END_ITERATION = 30
