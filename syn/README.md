@@ -33,8 +33,10 @@ buffer nets that fan out to many macro pins. `NUM_CORES` defaults to 4.
 | `ADDER_MAP_FILE` | empty | adders are left to ABC instead of the full-adder cells |
 | `CORNER`, `CORNERS` | `WC`, `WC BC` | slow corner for synthesis, both corners for timing |
 | `VERILOG_DEFINES` | `-D HG_RAM_MACROS` | maps large RAMs onto register file macros |
-| `MACRO_PLACE_HALO` | `2 2` | |
 | `GDS_ALLOW_EMPTY` | `fake.*` | the macros have no layout |
+| `MACRO_PLACE_HALO` | `8 4` | room for the router to fan out the pins of the register files (see Layout) |
+| `CORE_UTILIZATION`, `PLACE_DENSITY` | 20, 0.45 | the halos take about 40 % of the `hg_mac` core |
+| `DETAILED_ROUTE_END_ITERATION` | 30 | detailed routing ends with a violation count instead of running on |
 
 `-noabc` was compared with the default on a probe of a registered 32-bit
 add, a 16x16 multiply and a 32-bit signed compare. Skipping the generic
@@ -183,7 +185,32 @@ fails. The whole design, even at reduced sizes, is too large to route here
 
 Hold is repaired by the flow after clock tree synthesis and again after
 global routing, so flops that drive an output port directly meet the ports'
-minimum output delay only after layout.
+minimum output delay only after layout. In every unit run so far no hold
+violation was left after clock tree synthesis, output ports included.
+
+The pins of `fakeregfile_32x46` all lie on its left edge, on M4 at every
+other track (0.096 um apart), and the router reaches them only along M4
+from that edge, with no via access point. The halo of 8 um keeps cells out
+of the strip in front of the pins, where each wire turns up to M5. In
+`hg_mac` the macro placer puts the two columns of the receive FIFO pin edge
+to pin edge with a 16 um channel between them, and the four macros of the
+transmit FIFO in one column facing the core.
+
+Clock tree synthesis builds a separate tree for the macro clock pins and
+clusters up to four macros within 50 um on one buffer. In `hg_mac` the
+write clock of a transmit FIFO macro arrives about 70 ps after the clock of
+the flops that drive its write pins (111 ps of wire after the last buffer
+and 262 ps of slew at the fast corner). With the macro's hold time of 50 ps
+the write pins failed hold by up to 219 ps after clock tree synthesis, and
+`repair_timing` placed 1,637 hold buffers in front of the macros. A smaller
+macro cluster (`clock_tree_synthesis -macro_clustering_size`) has not been
+tried.
+
+Port delays count from the ideal clock edge at the port, while the flops of
+a unit see the propagated clock, 200 ps to 370 ps later. An input that goes
+straight to a flop therefore needs about that much delay for hold. These
+are the worst hold endpoints of `hg_time_base` (-179 ps before repair) and
+`hg_dispatch` (-320 ps), which received 2,781 and 3,959 hold buffers.
 
 ## Gate-level simulation
 
