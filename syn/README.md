@@ -194,7 +194,10 @@ from that edge, with no via access point. The halo of 8 um keeps cells out
 of the strip in front of the pins, where each wire turns up to M5. In
 `hg_mac` the macro placer puts the two columns of the receive FIFO pin edge
 to pin edge with a 16 um channel between them, and the four macros of the
-transmit FIFO in one column facing the core.
+transmit FIFO in one column facing the core. With a halo of 2 um and 40 %
+utilization an earlier run of `hg_mac` spent about 2 h 40 min in detailed
+routing without converging and was stopped. Its cause was not found,
+because its logs were lost.
 
 Clock tree synthesis builds a separate tree for the macro clock pins and
 clusters up to four macros within 50 um on one buffer. In `hg_mac` the
@@ -211,6 +214,55 @@ a unit see the propagated clock, 200 ps to 370 ps later. An input that goes
 straight to a flop therefore needs about that much delay for hold. These
 are the worst hold endpoints of `hg_time_base` (-179 ps before repair) and
 `hg_dispatch` (-320 ps), which received 2,781 and 3,959 hold buffers.
+
+### Results
+
+`hg_mac` ran with the settings of `config.mk`. `hg_time_base` and
+`hg_dispatch` ran from an earlier copy of it (`CORE_UTILIZATION` 40,
+`PLACE_DENSITY` 0.55, `MACRO_PLACE_HALO` `2 2` and no limit on detailed
+routing iterations), and `hg_time_base` has not been run with the current
+settings. Cells include tap cells and exclude fill, and the area is that of
+the cells and macros.
+
+| Command | Cells | Area (um2) | Routing | Router DRC | WC setup (ps) | BC hold (ps) | Result |
+|---|---|---|---|---|---|---|---|
+| `make pnr-unit UNIT=hg_time_base` | 21,242 | 2,721 | 20,632 nets, none unrouted | 0 | +271.2 | +18.5 | pass |
+| `make pnr-unit UNIT=hg_mac` | 14,700 | 2,413 | detailed routing still running, 135 violations after its third iteration | | +671.5 after global routing | +23.6 after global routing | not finished |
+| `make pnr-unit UNIT=hg_dispatch` | 31,469 | 8,440 | detailed routing stopped by the kernel for lack of memory | | +2.1 after global routing | +16.5 after global routing | not finished |
+
+`hg_time_base` also has +48.5 ps of hold slack at the slow corner and
++1,054.2 ps of setup slack at the fast corner, and `check_setup` lists no
+port or register without a constraint. Its worst setup path is internal,
+from `cycle_ns_q` to `cycle_num_q`. The figures after global routing are
+the flow's own, the worst over both corners with estimated parasitics.
+
+The runs shared a machine of 8 cores and 24 GB with other synthesis and
+simulation jobs, at load averages between 7 and 25, so the wall-clock
+times below are only a rough guide.
+
+| Stage | `hg_time_base` | `hg_mac` | `hg_dispatch` |
+|---|---|---|---|
+| synthesis | 1:08 | 1:25 | 1:42 |
+| floorplan and macro placement | 1:06 | 7:24 | 16:13 |
+| placement | 9:46 | 3:28 | 30:15 |
+| clock tree | 4:07 | 1:08 | 8:47 |
+| global routing | 33:40 | 6:21 | 36:11 |
+| detailed routing | 1:19:47 | stopped twice, then still running | stopped after 21:15 |
+| fill, final report and timing | 3:35 | | |
+| total | 2:12:32 | | |
+
+Detailed routing takes far more memory than any other stage. It peaked at
+5.8 GB for `hg_time_base` and 6.1 GB for `hg_mac`, and `hg_dispatch` was
+stopped at 7.9 GB. One thread instead of two saved little (5.4 GB for
+`hg_mac`). The flow resumes at the first stage without a result, so a
+stopped run can be restarted with the same command.
+
+Detailed routing of `hg_mac` was stopped by the kernel for lack of memory
+twice, after 20:43 and 41:43, and was restarted from the global routing
+result each time, the third time with `NUM_CORES=1`. The first iteration
+takes 18 min to 24 min and leaves 2,183 violations, most of them end-of-line
+keep-out and spacing on M2. The third run went down to 225 and 135
+violations in the next two iterations, which took 33 min and 11 min.
 
 ## Gate-level simulation
 
@@ -242,7 +294,6 @@ cells route in an hour on an unloaded machine, and 60,000 cells need about
 smallest units that cover the XGMII clocks, the crossings and the
 register-file macros.
 
-`make pnr` and `make gl` have not yet completed a run. The first layout of
-`hg_mac` took more than two hours up to detailed routing on a loaded
-machine, and the reduced `hg_top` of `make gl` has 523,998 cells after
-synthesis (98,871 um2).
+`make pnr` has not yet completed a run over all three units (see Results),
+and `make gl` has not completed a run. The reduced `hg_top` of `make gl` has
+523,998 cells after synthesis (98,871 um2).
