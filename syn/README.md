@@ -186,7 +186,11 @@ fails. The whole design, even at reduced sizes, is too large to route here
 Hold is repaired by the flow after clock tree synthesis and again after
 global routing, so flops that drive an output port directly meet the ports'
 minimum output delay only after layout. In every unit run so far no hold
-violation was left after clock tree synthesis, output ports included.
+violation was left after clock tree synthesis, output ports included. At
+the output ports of the routed `hg_mac` the worst hold slack at the fast
+corner is +89.9 ps (`rx_count_gray_o`), +91.2 ps (`xgmii_txd_o`) and
++141.1 ps (`tx_sent_o`) for the receive, transmit and core clocks, because
+the clock latency inside the unit (about 150 ps) adds to the arrival time.
 
 The pins of `fakeregfile_32x46` all lie on its left edge, on M4 at every
 other track (0.096 um apart), and the router reaches them only along M4
@@ -227,13 +231,16 @@ the cells and macros.
 | Command | Cells | Area (um2) | Routing | Router DRC | WC setup (ps) | BC hold (ps) | Result |
 |---|---|---|---|---|---|---|---|
 | `make pnr-unit UNIT=hg_time_base` | 21,242 | 2,721 | 20,632 nets, none unrouted | 0 | +271.2 | +18.5 | pass |
-| `make pnr-unit UNIT=hg_mac` | 14,700 | 2,413 | detailed routing still running, 135 violations after its third iteration | | +671.5 after global routing | +23.6 after global routing | not finished |
+| `make pnr-unit UNIT=hg_mac` | 14,700 | 2,413 | 12,709 nets, none unrouted | 0 | +728.9 | +10.3 | pass |
 | `make pnr-unit UNIT=hg_dispatch` | 31,469 | 8,440 | detailed routing stopped by the kernel for lack of memory | | +2.1 after global routing | +16.5 after global routing | not finished |
 
-`hg_time_base` also has +48.5 ps of hold slack at the slow corner and
-+1,054.2 ps of setup slack at the fast corner, and `check_setup` lists no
-port or register without a constraint. Its worst setup path is internal,
-from `cycle_ns_q` to `cycle_num_q`. The figures after global routing are
+At the other two checks `hg_time_base` has +48.5 ps (hold, slow corner)
+and +1,054.2 ps (setup, fast corner), and `hg_mac` has +51.9 ps and
++998.6 ps. `check_setup` lists no port or register without a constraint in
+either unit. The worst setup path of `hg_time_base` is internal, from
+`cycle_ns_q` to `cycle_num_q`, and that of `hg_mac` ends at an output port
+(`rx_word_o`). The worst hold path of `hg_mac` ends at a write pin of a
+receive FIFO macro. The figures after global routing are
 the flow's own, the worst over both corners with estimated parasitics.
 
 The runs shared a machine of 8 cores and 24 GB with other synthesis and
@@ -247,9 +254,9 @@ times below are only a rough guide.
 | placement | 9:46 | 3:28 | 30:15 |
 | clock tree | 4:07 | 1:08 | 8:47 |
 | global routing | 33:40 | 6:21 | 36:11 |
-| detailed routing | 1:19:47 | stopped twice, then still running | stopped after 21:15 |
-| fill, final report and timing | 3:35 | | |
-| total | 2:12:32 | | |
+| detailed routing | 1:19:47 | 1:19:27 (third run) | stopped after 21:15 |
+| fill, final report and timing | 3:35 | 3:43 | |
+| total | 2:12:32 | 2:53:49, including the two stopped runs | |
 
 Detailed routing takes far more memory than any other stage. It peaked at
 5.8 GB for `hg_time_base` and 6.1 GB for `hg_mac`, and `hg_dispatch` was
@@ -259,10 +266,10 @@ stopped run can be restarted with the same command.
 
 Detailed routing of `hg_mac` was stopped by the kernel for lack of memory
 twice, after 20:43 and 41:43, and was restarted from the global routing
-result each time, the third time with `NUM_CORES=1`. The first iteration
+result each time, the second time with `NUM_CORES=1`. The first iteration
 takes 18 min to 24 min and leaves 2,183 violations, most of them end-of-line
-keep-out and spacing on M2. The third run went down to 225 and 135
-violations in the next two iterations, which took 33 min and 11 min.
+keep-out and spacing on M2. The third run then went to 225, 135, 3 and 0
+violations in four more iterations (33, 11, 6 and 0.2 min).
 
 ## Gate-level simulation
 
