@@ -225,8 +225,9 @@ are the worst hold endpoints of `hg_time_base` (-179 ps before repair) and
 `hg_dispatch` ran from an earlier copy of it (`CORE_UTILIZATION` 40,
 `PLACE_DENSITY` 0.55, `MACRO_PLACE_HALO` `2 2` and no limit on detailed
 routing iterations), and `hg_time_base` has not been run with the current
-settings. Cells include tap cells and exclude fill, and the area is that of
-the cells and macros.
+settings. A second run of `hg_dispatch`, with the current settings, was
+started after the first was stopped and has no result yet. Cells include
+tap cells and exclude fill, and the area is that of the cells and macros.
 
 | Command | Cells | Area (um2) | Routing | Router DRC | WC setup (ps) | BC hold (ps) | Result |
 |---|---|---|---|---|---|---|---|
