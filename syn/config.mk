@@ -50,3 +50,15 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
 export TNS_END_PERCENT = 100
+
+# The register files have all 154 pins on one edge at every other M4 track.
+# hg_mac faces its FIFO macros pin edge to pin edge, so each keeps 8 um free
+# for the router to fan them out, and the core grows to make room.
+ifeq ($(UNIT),hg_mac)
+export CORE_UTILIZATION = 20
+export PLACE_DENSITY = 0.45
+export MACRO_PLACE_HALO = 8 4
+endif
+
+# end on a violation count rather than iterate on stubborn tiles
+export DETAILED_ROUTE_END_ITERATION = 30

@@ -34,8 +34,10 @@ buffer nets that fan out to many macro pins. `NUM_CORES` defaults to 4.
 | `ADDER_MAP_FILE` | empty | adders are left to ABC instead of the full-adder cells |
 | `CORNER`, `CORNERS` | `WC`, `WC BC` | slow corner for synthesis, both corners for timing |
 | `VERILOG_DEFINES` | `-D HG_RAM_MACROS` | maps large RAMs onto register file macros |
-| `MACRO_PLACE_HALO` | `2 2` | |
 | `GDS_ALLOW_EMPTY` | `fake.*` | the macros have no layout |
+| `MACRO_PLACE_HALO` | `2 2`, in `hg_mac` `8 4` | room for the router to fan out the pins of the register files (see Layout) |
+| `CORE_UTILIZATION`, `PLACE_DENSITY` | 40, 0.55, in `hg_mac` 20, 0.45 | the halos take about 40 % of the `hg_mac` core |
+| `DETAILED_ROUTE_END_ITERATION` | 30 | detailed routing ends with a violation count instead of running on |
 
 `-noabc` was compared with the default on a probe of a registered 32-bit
 add, a 16x16 multiply and a 32-bit signed compare. Skipping the generic
@@ -184,7 +186,92 @@ fails. The whole design, even at reduced sizes, is too large to route here
 
 Hold is repaired by the flow after clock tree synthesis and again after
 global routing, so flops that drive an output port directly meet the ports'
-minimum output delay only after layout.
+minimum output delay only after layout. In every unit run so far no hold
+violation was left after clock tree synthesis, output ports included. At
+the output ports of the routed `hg_mac` the worst hold slack at the fast
+corner is +89.9 ps (`rx_count_gray_o`), +91.2 ps (`xgmii_txd_o`) and
++141.1 ps (`tx_sent_o`) for the receive, transmit and core clocks, because
+the clock latency inside the unit (about 150 ps) adds to the arrival time.
+
+The pins of `fakeregfile_32x46` all lie on its left edge, on M4 at every
+other track (0.096 um apart), and the router reaches them only along M4
+from that edge, with no via access point. The halo of 8 um keeps cells out
+of the strip in front of the pins, where each wire turns up to M5. In
+`hg_mac` the macro placer puts the two columns of the receive FIFO pin edge
+to pin edge with a 16 um channel between them, and the four macros of the
+transmit FIFO in one column facing the core. With a halo of 2 um and 40 %
+utilization an earlier run of `hg_mac` spent about 2 h 40 min in detailed
+routing without converging and was stopped. Its cause was not found,
+because its logs were lost.
+
+Clock tree synthesis builds a separate tree for the macro clock pins and
+clusters up to four macros within 50 um on one buffer. In `hg_mac` the
+write clock of a transmit FIFO macro arrives about 70 ps after the clock of
+the flops that drive its write pins (111 ps of wire after the last buffer
+and 262 ps of slew at the fast corner). With the macro's hold time of 50 ps
+the write pins failed hold by up to 219 ps after clock tree synthesis, and
+`repair_timing` placed 1,637 hold buffers in front of the macros. A smaller
+macro cluster (`clock_tree_synthesis -macro_clustering_size`) has not been
+tried.
+
+Port delays count from the ideal clock edge at the port, while the flops of
+a unit see the propagated clock, 200 ps to 370 ps later. An input that goes
+straight to a flop therefore needs about that much delay for hold. These
+are the worst hold endpoints of `hg_time_base` (-179 ps before repair) and
+`hg_dispatch` (-320 ps), which received 2,781 and 3,959 hold buffers.
+
+### Results
+
+`hg_mac` ran with the settings of `config.mk`. `hg_time_base` and
+`hg_dispatch` ran with the same settings except the limit on detailed
+routing iterations, which was added afterwards (`hg_time_base` needed
+four). The first run of `hg_dispatch` was stopped by the kernel for lack of
+memory in detailed routing and was resumed from its global routing result.
+Cells include tap cells and exclude fill, and the area is that of the
+cells and macros.
+
+| Command | Cells | Area (um2) | Routing | Router DRC | WC setup (ps) | BC hold (ps) | Result |
+|---|---|---|---|---|---|---|---|
+| `make pnr-unit UNIT=hg_time_base` | 21,242 | 2,721 | 20,632 nets, none unrouted | 0 | +271.2 | +18.5 | pass |
+| `make pnr-unit UNIT=hg_mac` | 14,700 | 2,413 | 12,709 nets, none unrouted | 0 | +728.9 | +10.3 | pass |
+| `make pnr-unit UNIT=hg_dispatch` | 31,469 | 8,440 | detailed routing stopped by the kernel for lack of memory | | +2.1 after global routing | +16.5 after global routing | not finished |
+
+At the other two checks `hg_time_base` has +48.5 ps (hold, slow corner)
+and +1,054.2 ps (setup, fast corner), and `hg_mac` has +51.9 ps and
++998.6 ps. `check_setup` lists no port or register without a constraint in
+either unit. The worst setup path of `hg_time_base` is internal, from
+`cycle_ns_q` to `cycle_num_q`, and that of `hg_mac` ends at an output port
+(`rx_word_o`). The worst hold path of `hg_mac` ends at a write pin of a
+receive FIFO macro. The figures after global routing are
+the flow's own, the worst over both corners with estimated parasitics.
+
+The runs shared a machine of 8 cores and 24 GB with other synthesis and
+simulation jobs, at load averages between 7 and 25, so the wall-clock
+times below are only a rough guide.
+
+| Stage | `hg_time_base` | `hg_mac` | `hg_dispatch` |
+|---|---|---|---|
+| synthesis | 1:08 | 1:25 | 1:42 |
+| floorplan and macro placement | 1:06 | 7:24 | 16:13 |
+| placement | 9:46 | 3:28 | 30:15 |
+| clock tree | 4:07 | 1:08 | 8:47 |
+| global routing | 33:40 | 6:21 | 36:11 |
+| detailed routing | 1:19:47 | 1:19:27 (third run) | stopped after 21:15 |
+| fill, final report and timing | 3:35 | 3:43 | |
+| total | 2:12:32 | 2:53:49, including the two stopped runs | |
+
+Detailed routing takes far more memory than any other stage. It peaked at
+5.8 GB for `hg_time_base` and 6.1 GB for `hg_mac`, and `hg_dispatch` was
+stopped at 7.9 GB. One thread instead of two saved little (5.4 GB for
+`hg_mac`). The flow resumes at the first stage without a result, so a
+stopped run can be restarted with the same command.
+
+Detailed routing of `hg_mac` was stopped by the kernel for lack of memory
+twice, after 20:43 and 41:43, and was restarted from the global routing
+result each time, the second time with `NUM_CORES=1`. The first iteration
+takes 18 min to 24 min and leaves 2,183 violations, most of them end-of-line
+keep-out and spacing on M2. The third run then went to 225, 135, 3 and 0
+violations in four more iterations (33, 11, 6 and 0.2 min).
 
 ## Gate-level simulation
 
@@ -286,5 +373,4 @@ cells route in an hour on an unloaded machine, and 60,000 cells need about
 smallest units that cover the XGMII clocks, the crossings and the
 register-file macros.
 
-`make pnr` has not yet completed a run. The first layout of `hg_mac` took
-more than two hours up to detailed routing on a loaded machine.
+`make pnr` has not yet passed over all three units (see the layout results).
