@@ -120,23 +120,22 @@ Every target's log is kept in `build/ci`, with its wall time and CPU time
 ends with a table of each target's result, wall time and CPU time, and the
 same for the whole run.
 
-| Target | What it does | Wall time in `make ci` |
-|---|---|---|
-| `make lint` | Verilator `-Wall` and slang on `hg_top` | 0:44 |
-| `make elab` | Yosys reads the design and rejects latches, loops and bad nets | 1:46 |
-| `make test` | Unit testbenches and every top-level test | in `make ci` taken from the coverage run |
-| `make coverage` | Line and branch coverage of `rtl/` over every test, and the test plan's cover points; in `make ci` also the test verdicts | 32:37, of which 15:01 builds the testbench |
-| `make formal` | SymbiYosys proofs, 17 tasks | 0:02 to 10:53 per task |
-| `make mutants` | Planted one-line faults, each run against its test | 19:05 |
-| `make test-long` | The long throughput runs, outside CI | about 17 and 8 CPU minutes |
-| `make synth`, `make synth-unit UNIT=<unit>`, `make pnr`, `make gl-synth`, `make gl` (`make gl-reset` and `make gl-forwarding`), `make gl-rtl` | Synthesis and timing, layout and gate-level tests (see `syn/README.md`) | outside CI |
+| Target | What it does | Wall time in `make ci` | CPU time |
+|---|---|---|---|
+| `make lint` | Verilator `-Wall` and slang on `hg_top` | 0:30 | 0:31 |
+| `make elab` | Yosys reads the design and rejects latches, loops and bad nets | 1:16 | 1:30 |
+| `make test` | Unit testbenches and every top-level test | in `make ci` taken from the coverage run | |
+| `make coverage` | Line and branch coverage of `rtl/` over every test, and the test plan's cover points; in `make ci` also the test verdicts | 55:39, of which 8:54 builds the testbench | 95:54 |
+| `make formal` | SymbiYosys proofs, 17 tasks | 0:01 to 6:30 per task | 28:36 in all |
+| `make mutants` | Planted one-line faults, each run against its test | 48:23 | 50:06 |
+| `make test-long` | The long throughput runs, outside CI | | about 17 and 8 minutes |
+| `make synth`, `make synth-unit UNIT=<unit>`, `make pnr`, `make gl-synth`, `make gl` (`make gl-reset` and `make gl-forwarding`), `make gl-rtl` | Synthesis and timing, layout and gate-level tests (see `syn/README.md`) | outside CI | |
 
-The wall times in the table are from the last full run of `bash .ci/run`,
-on an 8-core machine that was also running a synthesis, made before the
-proof engines, the output groups and the optimization level of the
-testbench build were changed.
-That run took 32:47, with 221 CPU minutes in all (see the known issues for
-2 cores).
+The times are from the last run of `bash .ci/run` on the final sources,
+with an empty `HOME` and `CI_JOBS=4` on an 8-core machine that was also
+running a whole-design synthesis and a layout. The run took 55:46 of wall
+time and 176.6 CPU minutes (user and system) in all, which is about 88
+minutes packed on 2 cores. It has not been run on a 2-core machine.
 
 ## Measured results
 
@@ -222,18 +221,39 @@ now registers an accepted frame before the held byte count, and
 machine. A run on the current sources was started during this version but did
 not finish (see the known issues).
 
-## Known issues
+## Sign-off
 
-The release is not 1.0: whole-design timing closure, the layout and the
-gate-level checks below are not done.
+The release is not 1.0, because the whole design does not yet meet timing
+and `make pnr` has not passed over all its units.
+
+| Step | Result | Make target |
+|---|---|---|
+| Whole design synthesized and timed at full size | fails setup by 188.8 ps and hold by 20.8 ps on sources before this version (see the known issues) | `make synth` |
+| Layout of `hg_mac` | passes: 12,709 nets routed, 0 router DRC violations, setup +728.9 ps at the slow corner, hold +10.3 ps at the fast corner | `make pnr-unit UNIT=hg_mac` |
+| Layout of `hg_time_base` | passes: 20,632 nets routed, 0 router DRC violations, setup +271.2 ps, hold +18.5 ps | `make pnr-unit UNIT=hg_time_base` |
+| Layout of `hg_dispatch` | not finished (see the known issues) | `make pnr-unit UNIT=hg_dispatch` |
+| Netlist started from X in Icarus leaves reset with every control output known | passes on the reduced netlist, ready at core cycle 542 | `make gl-reset` |
+| Netlist passes the gate-level forwarding test | passes on the reduced netlist in Icarus: 5 of 5 frames checked against bytes and FCS computed in the testbench, the unknown-address frame dropped | `make gl-forwarding` |
+
+`make pnr` lays out `hg_mac`, `hg_time_base` and `hg_dispatch` one at a time
+from the one `config.mk` and SDC, because the whole design is far above
+40,000 cells and most of it does not shrink with the size parameters (see
+`syn/README.md`). Each routed unit is timed with its extracted parasitics
+and propagated clocks at both corners, and `syn/check_layout.py` fails it
+on any unrouted net, router DRC violation or negative slack. The reduced
+netlist of the gate-level targets has two ports, 512 cells, 16 streams, 8
+buckets and 16 entries (607,393 cells and 129 register files,
+`make gl-synth`).
+
+## Known issues
 
 | Item | Reason |
 |---|---|
-| `make synth` on the whole design | Not closed. A run on the sources before the release changes of this version (the queue link counts, the late sync cut, the start seek and the walker hold) synthesized the whole design at production size to 997,371 cells and 812,150 um2 in 3 h 45 min on a loaded machine. After pre-placement buffering it fails setup at the slow corner by 188.8 ps (total -113.5 ns), worst on the path from `gap_limit_q` of a dispatcher's lower-class selector to `held_q` of its egress port's backlog, and hold at the fast corner by 20.8 ps at output ports (`make synth`). The reduced configuration of the gate-level targets (two ports, 512 cells, 16 streams, 8 buckets, 16 entries, 523,998 cells) fails setup by 85.8 ps (total -38.3 ns, `make gl-timing`), on the path from `return_repeated_q` through the return arithmetic of `hg_buffer_admission` to the 648 bits of its reserved-share counts. Neither path is fixed yet. |
-| `make pnr` | Not passed. `make pnr` lays out `hg_mac`, `hg_time_base` and `hg_dispatch` one at a time from the one `config.mk` and SDC and checks each with `syn/check_layout.py`. The first attempt, `hg_mac`, reached the sixth stubborn-tile iteration of detailed routing after about 2 h 40 min on a loaded machine and was stopped; after global routing it showed setup +673.6 ps and hold +12.6 ps. The other units were not started. `hg_top` is 524,000 cells even at reduced sizes, because most units do not shrink with the size parameters, so it is not laid out whole. |
-| Gate-level netlist | Passed on the reduced netlist of `make gl-synth` (two ports, 512 cells, 16 streams, 8 buckets, 16 entries; 607,393 cells and 129 register files), synthesized from the sources before this version's timing changes (the egress backlog, the buffer admission return and the queue port's lost-charge sums), which were not synthesized for it again. `make gl-reset` starts the netlist from X in Icarus and finds every control output known from reset release, the block ready at core cycle 542 (646 cycles, 372 s). `make gl-forwarding` passes the gate-level forwarding test on the netlist in Icarus: 5 of 5 frames checked against bytes and FCS computed in the testbench, the unknown-address frame dropped (1,660 cycles, 852 s). The top-level testbench of `dv/tb` needs eight ports and is not run on a netlist. |
-| Hold at output ports | -21 ps (hg_top) and -26 ps (hg_mac, 88 endpoints: `rx_count_gray_o`, `xgmii_txd_o`, `xgmii_txc_o`) on flops that drive an output port directly, after synthesis with ideal clocks (`make synth`, `make synth-unit UNIT=hg_mac`). Repaired in layout after clock tree synthesis (see `make pnr` below). |
-| CI time on two cores | `make ci` took 32:37 of wall time on an 8-core machine that was also running a synthesis, and 221 CPU minutes (user and system) in all. Packed on 2 cores that is about 110 minutes, close to the two-hour limit, and it has not been run on 2 cores. The largest shares are the coverage build of the testbench (15 minutes of wall time at the head of the test run), the proof tasks (about 70 CPU minutes) and the mutant benches. |
+| `make synth` on the whole design | Not closed. The last finished run, on the sources before this version's release changes, synthesized the whole design at production size to 997,371 cells and 812,150 um2. After pre-placement buffering it failed setup at the slow corner by 188.8 ps (total -113.5 ns), worst from `gap_limit_q` of a dispatcher's lower-class selector to `held_q` of its egress port's backlog, and hold at the fast corner by 20.8 ps at output ports. That path is fixed (`hg_egress_lane` +32 ps), and so are the reduced netlist's worst path (-85.8 ps, from `return_repeated_q` through the return arithmetic of `hg_buffer_admission` to its reserved-share counts; `hg_buffer_manager` now +102 ps at full size and +120 ps at 512 cells) and the failing path of the queue manager (-263 ps, from the lost-charge arbiter into a queue port's pending count), which was not synthesized again. A run of the whole design on the current sources was killed by the kernel for lack of memory during mapping, beside three layouts, and its second run had not finished when this version was released, so the whole design has not been timed on these sources. |
+| `make pnr` | Not passed. `hg_mac` and `hg_time_base` pass. The first run of `hg_dispatch` reached setup +2.1 ps and hold +16.5 ps after global routing and was killed by the kernel for lack of memory in detailed routing, at 7.9 GB. Its resumed run had not finished when this version was released. `hg_mac` needed wider macro halos and a lower utilization than the other units (see `syn/README.md`); its first run, with the defaults, did not converge in detailed routing in 2 h 40 min. `hg_time_base` and the first run of `hg_dispatch` ran before the limit of 30 detailed routing iterations was added. |
+| Gate-level netlist | The reduced netlist was synthesized from the sources before this version's timing changes (the egress backlog, the buffer admission return and the queue port's lost-charge sums), and was not synthesized again, so `make gl-reset` and `make gl-forwarding` ran on that netlist. They take about 6 and 14 minutes in Icarus. The top-level testbench of `dv/tb` needs eight ports and is not run on a netlist. |
+| Hold at output ports | -21 ps (hg_top) and -26 ps (hg_mac, 88 endpoints: `rx_count_gray_o`, `xgmii_txd_o`, `xgmii_txc_o`) on flops that drive an output port directly, after synthesis with ideal clocks. In the routed `hg_mac` these ports meet hold at the fast corner with +89.9 ps or more, because the clock latency inside the unit adds to the arrival time. |
+| CI time on two cores | `make ci` used 176.6 CPU minutes, about 88 minutes packed on 2 cores, inside the two-hour limit, but it has not been run on 2 cores. The coverage run of every test takes 96 CPU minutes and the mutants 50. |
 | Bounded proofs | Buffer conservation passes to depth 32, the cuckoo move check to depth 28 (one insertion with a four-move path), the TT overlap check to depth 28 in the general environment and to depth 32 in a narrowed one (whole scenario reached at step 31), the TT slot checks to depth 18 and 16. Only the guard arithmetic and the epoch properties are proved by k-induction. The overlap check failed its induction step from unreachable states in which the walker's cursor lags time by many cycles, abc pdr ran 11 minutes undecided, and the buffer, cuckoo and slot proofs would need invariants over their RAMs that are not written. Each `.sby` file gives its reason. |
 | `reconfig_races` (known failure) | The test writes `COMMIT` and `VALIDATE` back to back behind a `STREAM_WRITE` at 32 offsets over the frame time of the ports' in-phase load, and in every trial `COMMIT` reads `WRITE_PENDING` and `VALIDATE` gets SLVERR. It also asks to see `TBL_STATUS.BUSY` still set in the status read after the response, as proof that the write was in progress, and that never happens: a stream write takes one cycle on the stream table's own write port and is done about 5 core cycles after its bus handshake, while the read comes 12 cycles after it. The specification had said that lookups could hold a stream write back for microseconds, which the design never did, and now says so. The entry-write refusal, `ABORT` at the commit point and the boundary epoch pass. |
 | Multicast frames with a discarded copy | A multicast frame whose only discarded copies (after a queue link double-bit error) belong to ports other than its lowest-numbered destination keeps its cells and admission charge until the next core reset, and neither `LOST_CELLS` nor `FREE_CELLS` shows them, because the copy's handle is lost with the link. No test covers this case. |
@@ -242,8 +262,8 @@ gate-level checks below are not done.
 | Commit point seen late | `reconfig_races` found that an `ABORT` issued on the bus in the cycle in which synchronized time reaches the commit point still wins, and one issued a cycle later loses, so the controller appears to take the commit point at least 3 core cycles after synchronized time reaches it. The margin of 12,288 ns is not affected measurably, and the specification does not give the time base's pipeline delay. |
 | Peak buffer occupancy | No register gives it. `throughput_random_long` and `throughput_mix_long` report the lowest `FREE_CELLS` sampled about every 100 ns, a lower bound of the peak. |
 | Long throughput runs | `make test-long` (about 17 and 8 CPU minutes) is outside CI, and its figures were taken on the RTL before the queue link and late sync changes. |
-| Area | The ingress ports keep their time snapshots and the per-frame FIFOs under 1,024 bits in flops. Register files are most of the area: 1,088 in the queue manager and 836 in the buffer manager. The areas are those of the PDK's fake register-file views. The owned-cell counts added for queue link errors took one egress queue port from 5,396 to 25,119 cells (`make synth-unit UNIT=hg_queue_port`); the queue manager row of the timing table predates it. |
+| Area | The ingress ports keep their time snapshots and the per-frame FIFOs under 1,024 bits in flops. Register files are most of the area: 1,088 in the queue manager and 836 in the buffer manager. The areas are those of the PDK's fake register-file views. The owned-cell counts added for queue link errors took one egress queue port from 5,396 to about 25,600 cells (`make synth-unit UNIT=hg_queue_port`). |
 | Mutants | Two survivors are waived with reasons in `dv/mutants/mutants.tsv`, the most the requirements allow. M06 (the receive cap flag) is believed equivalent: a side-by-side simulation of 381 end words, 108 of them oversize, showed no output difference, and a miter proof by k-induction passed outside the repository, but the runner's own miter proof fails because the receiver's unreset data registers start different in the two copies. M43 (the walker's generation count on a reload) is not equivalent at the walker's outputs, and no test shows the difference. Row M26 left the table because the admission change removed its line. |
 | Coverage exclusions | Function bodies that return from inside an `if` or `case` are excluded, because Verilator 5.052 counts none of their arms, so misses inside them are hidden. |
-| File size | `hg_top.sv` has about 900 lines of instances and wiring, above the 600-line guide. |
+| File size | `hg_top.sv` has about 900 lines of instances and wiring, above the 600-line guide. Moving each port's dispatcher and egress port into `hg_egress_lane` saved only 18 lines, because the lines are port lists. |
 | Wall-clock limits under load | On a machine loaded far beyond its cores, `tt_guard`, `tt_accuracy`, `sync_faulty`, `sync_coldstart` and `reconfig_target` overran the 600 s limit of `make test` and passed with a longer one. `make ci` runs no more jobs than cores. |
