@@ -150,7 +150,7 @@ corner. Targets are the requirements'.
 | Reconfiguration, 20 commits among three schedules under full load | no TT frame of a shared stream lost, duplicated or outside its window | 308 frames of shared streams sent, 0 lost, 0 unexpected, 0 away from their entry time; 14,090 BE frames offered, 13,965 forwarded | `make test-reconfig_target` |
 | Best-effort loss at full load, random 64 to 1,518-byte frames | none lost | 0 of 1,734 frames lost, 9.69 to 9.80 Gb/s per port | `make test-throughput_random` |
 | Best-effort loss at full load, 64 and 9,216-byte mix | none lost | 0 of 512 frames lost, 9.84 to 9.97 Gb/s per port | `make test-throughput_mix` |
-| Best-effort loss at full load for at least 1 ms per permutation, random 64 to 1,518-byte and 64 and 9,216-byte frames | none lost | 0 of 86,087 and 0 of 12,951 frames lost, peak occupancy at least 255 and 2,200 cells (RTL before the queue link and late sync changes) | `make test-long` |
+| Best-effort loss at full load for at least 1 ms per permutation, random 64 to 1,518-byte and 64 and 9,216-byte frames | none lost | 0 of 86,087 and 0 of 12,951 frames lost, peak occupancy at least 255 and 2,200 cells | `make test-long` |
 | 64-byte frames on all eight ports | line rate | 14.865 to 14.881 Mframes/s per port, none lost | `make test-line_rate_64` |
 | 69-byte frames on all eight ports | line rate | 14.032 to 14.046 Mframes/s per port, none lost | `make test-line_rate_69` |
 | Ingress timestamp error, links drifting by ppm | within 5.2 ns | +0.79 to +3.08 ns | `make test-timestamps` |
@@ -261,7 +261,7 @@ buckets and 16 entries (607,393 cells and 129 register files,
 | Late entries more than a cycle behind | An entry handled more than one cluster cycle after its time gets a launch time a whole number of cycles after its entry time. The frame still leaves at once and is counted late. |
 | Commit point seen late | `reconfig_races` found that an `ABORT` issued on the bus in the cycle in which synchronized time reaches the commit point still wins, and one issued a cycle later loses, so the controller appears to take the commit point at least 3 core cycles after synchronized time reaches it. The margin of 12,288 ns is not affected measurably, and the specification does not give the time base's pipeline delay. |
 | Peak buffer occupancy | No register gives it. `throughput_random_long` and `throughput_mix_long` report the lowest `FREE_CELLS` sampled about every 100 ns, a lower bound of the peak. |
-| Long throughput runs | `make test-long` (about 17 and 8 CPU minutes) is outside CI, and its figures were taken on the RTL before the queue link and late sync changes. |
+| Long throughput runs | `make test-long` (about 17 and 8 CPU minutes) is outside CI. It passed on the final sources of this version. |
 | Area | The ingress ports keep their time snapshots and the per-frame FIFOs under 1,024 bits in flops. Register files are most of the area: 1,088 in the queue manager and 836 in the buffer manager. The areas are those of the PDK's fake register-file views. The owned-cell counts added for queue link errors took one egress queue port from 5,396 to about 25,600 cells (`make synth-unit UNIT=hg_queue_port`). |
 | Mutants | Two survivors are waived with reasons in `dv/mutants/mutants.tsv`, the most the requirements allow. M06 (the receive cap flag) is believed equivalent: a side-by-side simulation of 381 end words, 108 of them oversize, showed no output difference, and a miter proof by k-induction passed outside the repository, but the runner's own miter proof fails because the receiver's unreset data registers start different in the two copies. M43 (the walker's generation count on a reload) is not equivalent at the walker's outputs, and no test shows the difference. Row M26 left the table because the admission change removed its line. |
 | Coverage exclusions | Function bodies that return from inside an `if` or `case` are excluded, because Verilator 5.052 counts none of their arms, so misses inside them are hidden. |
