@@ -239,50 +239,39 @@ module hg_queue_port
   end
 
   // cells of every frame held, per queue and ingress port. Pushes and pops
-  // reach the counters a cycle late, and a discard takes the count with the
-  // push still in flight (no pop of the discarded queue can be in flight).
-  count_t    [HG_QUEUES-1:0][HG_PORTS-1:0] held_q;
-  count_t    [HG_QUEUES-1:0][HG_PORTS-1:0] held_d;
-  logic                                    give_q;
-  hg_queue_t                               give_queue_q;
-  hg_port_t                                give_port_q;
-  count_t                                  give_cells_q;
-  logic                                    take_q;
-  hg_queue_t                               take_queue_q;
-  hg_port_t                                take_port_q;
-  count_t                                  take_cells_q;
+  // reach the counters a cycle late, as one-hot selects registered per
+  // counter, so that no counter waits on a decode of the queue and port. A
+  // discard takes the count with the push still in flight (no pop of the
+  // discarded queue can be in flight).
+  typedef logic [HG_QUEUES-1:0][HG_PORTS-1:0] entry_mask_t;
+
+  function automatic entry_mask_t entry_of(logic valid, hg_queue_t queue, hg_port_t port);
+    entry_mask_t mask;
+    mask              = '0;
+    mask[queue][port] = valid;
+    return mask;
+  endfunction
+
+  count_t      [HG_QUEUES-1:0][HG_PORTS-1:0] held_q;
+  count_t      [HG_QUEUES-1:0][HG_PORTS-1:0] held_d;
+  entry_mask_t                               give_q;
+  count_t                                    give_cells_q;
+  entry_mask_t                               take_q;
+  count_t                                    take_cells_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      give_q       <= 1'b0;
-      give_queue_q <= '0;
-      give_port_q  <= '0;
+      give_q       <= '0;
       give_cells_q <= '0;
-      take_q       <= 1'b0;
-      take_queue_q <= '0;
-      take_port_q  <= '0;
+      take_q       <= '0;
       take_cells_q <= '0;
     end else begin
-      give_q       <= enq_valid_i;
-      give_queue_q <= enq_queue_i;
-      give_port_q  <= enq_in_port_i;
+      give_q       <= entry_of(enq_valid_i, enq_queue_i, enq_in_port_i);
       give_cells_q <= cells_of(enq_length_i);
-      take_q       <= deq_valid_i;
-      take_queue_q <= deq_queue_i;
-      take_port_q  <= head_port_q[deq_queue_i];
+      take_q       <= entry_of(deq_valid_i, deq_queue_i, head_port_q[deq_queue_i]);
       take_cells_q <= head_cells_q[deq_queue_i];
     end
   end
-
-  logic   same_entry;
-  count_t give_sum;
-  count_t take_difference;
-
-  assign same_entry = give_q && take_q && (give_queue_q == take_queue_q)
-                   && (give_port_q == take_port_q);
-  assign give_sum = held_q[give_queue_q][give_port_q] + give_cells_q
-                  - (same_entry ? take_cells_q : count_t'(0));
-  assign take_difference = held_q[take_queue_q][take_port_q] - take_cells_q;
 
   // charge of discarded frames waiting to be returned
   count_t    [HG_QUEUES-1:0][HG_PORTS-1:0] pending_q;
@@ -297,10 +286,8 @@ module hg_queue_port
     lost_any   = |discarded;
     lost_queue = decode_queue_q;
     for (int unsigned port = 0; port < HG_PORTS; port++) begin
-      lost_cells[port] = held_q[lost_queue][port];
-      if (give_q && give_queue_q == lost_queue && give_port_q == hg_port_t'(port)) begin
-        lost_cells[port] += give_cells_q;
-      end
+      lost_cells[port] = held_q[lost_queue][port]
+                       + (give_q[lost_queue][port] ? give_cells_q : count_t'(0));
     end
   end
 
@@ -340,12 +327,16 @@ module hg_queue_port
   end
 
   always_comb begin
-    held_d        = held_q;
     pending_d     = pending_q;
     pending_set_d = pending_set_q;
 
-    if (give_q) held_d[give_queue_q][give_port_q] = give_sum;
-    if (take_q && !same_entry) held_d[take_queue_q][take_port_q] = take_difference;
+    for (int unsigned queue = 0; queue < HG_QUEUES; queue++) begin
+      for (int unsigned port = 0; port < HG_PORTS; port++) begin
+        held_d[queue][port] = held_q[queue][port]
+                            + (give_q[queue][port] ? give_cells_q : count_t'(0))
+                            - (take_q[queue][port] ? take_cells_q : count_t'(0));
+      end
+    end
 
     if (out_load) begin
       pending_d[out_queue][out_port] = '0;
@@ -436,11 +427,9 @@ module hg_queue_port
                                        (lost_o))
 
   // charge invariants
-  `HG_INVARIANT(
-      take_covered, clk_i, rst_ni,
-      !take_q || 32'(held_q[take_queue_q][take_port_q]) + (same_entry ? 32'(give_cells_q) : 32'd0) >= 32'(take_cells_q))
-  `HG_INVARIANT(no_take_at_discard, clk_i, rst_ni,
-                !(lost_any && take_q && take_queue_q == lost_queue))
+  `HG_INVARIANT(no_take_at_discard, clk_i, rst_ni, !(lost_any && take_q[lost_queue] != '0))
+  `HG_INVARIANT(one_give, clk_i, rst_ni, $onehot0(give_q))
+  `HG_INVARIANT(one_take, clk_i, rst_ni, $onehot0(take_q))
   `HG_INVARIANT(out_not_empty, clk_i, rst_ni, !out_valid_q || out_q.cells != '0)
 
   for (genvar queue = 0; queue < HG_QUEUES; queue++) begin : g_check
@@ -448,8 +437,7 @@ module hg_queue_port
     logic in_flight;
     assign pending = (fetch_valid_q && (fetch_queue_q == hg_queue_t'(queue)))
                   || (decode_valid && (decode_queue_q == hg_queue_t'(queue)));
-    assign in_flight = (give_q && give_queue_q == hg_queue_t'(queue))
-                    || (take_q && take_queue_q == hg_queue_t'(queue));
+    assign in_flight = give_q[queue] != '0 || take_q[queue] != '0;
 
     `HG_INVARIANT(empty_when_zero, clk_i, rst_ni,
                   (count_q[queue] == '0) == (!head_q[queue].valid && !pending))
@@ -466,6 +454,9 @@ module hg_queue_port
     for (genvar port = 0; port < HG_PORTS; port++) begin : g_pending_port
       `HG_INVARIANT(pending_flag, clk_i, rst_ni,
                     pending_set_q[queue][port] == (pending_q[queue][port] != '0))
+      `HG_INVARIANT(take_covered, clk_i, rst_ni,
+                    !take_q[queue][port] || 32'(held_q[queue][port])
+                    + (give_q[queue][port] ? 32'(give_cells_q) : 32'd0) >= 32'(take_cells_q))
     end
   end
 
