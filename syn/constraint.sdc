@@ -55,6 +55,21 @@ proc hg_port_clock {name} {
   return core
 }
 
+# The flops on the far side of every port hang on the same balanced clock
+# tree as the block's own, so port delays count from the clock's arrival at
+# one of the block's flops of that clock. With ideal clocks this is the
+# clock edge itself. Without it, a propagated clock would time every port
+# path against an external flop with no insertion delay.
+proc hg_reference_pin {clock} {
+  foreach pin [all_registers -clock $clock -clock_pins] {
+    set cell [get_cells -of_objects $pin]
+    if {![string match fake* [get_property $cell ref_name]]} {
+      return $pin
+    }
+  }
+  return {}
+}
+
 set delay_min_input 0.03
 set delay_max 0.20
 set delay_min_output -0.01
@@ -65,12 +80,17 @@ foreach port [get_ports *] {
   }
   set clock [hg_port_clock $name]
   set period [get_property [get_clocks $clock] period]
+  if {![info exists reference($clock)]} {
+    set pin [hg_reference_pin $clock]
+    set reference($clock) [expr {$pin eq "" ? {} : [list -reference_pin $pin]}]
+  }
+  set options [list -clock $clock {*}$reference($clock)]
   if {[get_property $port direction] eq "input"} {
-    set_input_delay -clock $clock -max [expr {$delay_max * $period}] $port
-    set_input_delay -clock $clock -min [expr {$delay_min_input * $period}] $port
+    set_input_delay {*}$options -max [expr {$delay_max * $period}] $port
+    set_input_delay {*}$options -min [expr {$delay_min_input * $period}] $port
   } else {
-    set_output_delay -clock $clock -max [expr {$delay_max * $period}] $port
-    set_output_delay -clock $clock -min [expr {$delay_min_output * $period}] $port
+    set_output_delay {*}$options -max [expr {$delay_max * $period}] $port
+    set_output_delay {*}$options -min [expr {$delay_min_output * $period}] $port
   }
 }
 
