@@ -2020,6 +2020,8 @@ class hg_tests;
 endclass
 
 class hg_test_runner;
+  static bit reported;
+
   static task run();
     string   name;
     longint  budget;
@@ -2033,6 +2035,11 @@ class hg_test_runner;
     fork
       watchdog(budget, name, tests);
     join_none
+    if ($test$plusargs("STOP_ON_ERROR")) begin
+      fork
+        stop_at_error(name, tests);
+      join_none
+    end
     env.reset_all();
 
     case (name)
@@ -2119,7 +2126,17 @@ class hg_test_runner;
     report(name, tests);
   endtask
 
+  // first error ends the run (+STOP_ON_ERROR)
+  static task stop_at_error(string name, hg_tests tests);
+    wait (error_count != 0);
+    report(name, tests);
+  endtask
+
+  // report once, because the error stop and the end of the test can fall in
+  // the same time step
   static function void report(string name, hg_tests tests);
+    if (reported) return;
+    reported = 1'b1;
     tests.env.close_captures();
     if (tests.results != "") $display("RESULTS %s %s", name, tests.results);
     if (error_count == 0) $display("TEST %s PASS", name);
