@@ -376,7 +376,10 @@ The rows of one testbench are built together into a single copy of the tree.
 There each mutated line stands next to its original, and the run argument
 ``+MUTANT=<n>`` selects row ``M<n>`` (the constant, the parenthesized
 expression or the whole statement that the fault changes is chosen at run
-time). Every row is still run alone against its own test. A row whose line
+time). Every row is still run alone against its own test. Top-level tests
+are run with ``+STOP_ON_ERROR``, so the first error ends the run with the
+failing result line that the test would otherwise print at its end. The unit
+testbenches have no such option and run to their end. A row whose line
 cannot be written this way, or whose testbench does not build so, is built
 in a copy of its own. A build error or a run past the wall-clock limit
 counts as a survivor, never as a kill.

@@ -19,6 +19,10 @@ from jobslots import Slots
 # a run longer than this is a time-out, never a kill
 RUN_LIMIT = 3600
 
+# Top-level runs end at their first error, so a kill costs only the run up to
+# it. The unit testbenches have no such option and run to their end.
+STOP_FLAG = "+STOP_ON_ERROR"
+
 FIELDS = ["id", "unit", "kind", "file", "line", "operator", "old", "new", "test", "waiver"]
 
 # fixed operator list: name, pattern, replacement
@@ -225,7 +229,8 @@ def run_one(row, root, copy, log, timing):
     if os.path.exists(os.path.join(folder, f"{row['test']}.log")):
         os.unlink(os.path.join(folder, f"{row['test']}.log"))
     start = time.time()
-    result = run_make(copy, "mutant-run", row["test"], log, environment, timeout=RUN_LIMIT)
+    extra = [] if row["test"].startswith("unit-") else [f"TEST_RUN_FLAGS={STOP_FLAG}"]
+    result = run_make(copy, "mutant-run", row["test"], log, environment, timeout=RUN_LIMIT, extra=extra)
     timing["run"] = time.time() - start
     return outcome(result, row["test"], log, folder)
 
@@ -566,7 +571,7 @@ def run_switched(row, root, copy, work, log):
     if os.path.exists(os.path.join(folder, f"{row['test']}.log")):
         os.unlink(os.path.join(folder, f"{row['test']}.log"))
     result = run_make(copy, "mutant-run", row["test"], log, environment, timeout=RUN_LIMIT,
-                      extra=[f"TEST_BUILD={folder}", f"TEST_RUN_FLAGS={flags}"])
+                      extra=[f"TEST_BUILD={folder}", f"TEST_RUN_FLAGS={flags} {STOP_FLAG}"])
     return outcome(result, row["test"], log, folder)
 
 
