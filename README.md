@@ -229,7 +229,7 @@ negative slack. The reduced netlist of the gate-level targets has two ports,
 | Gate-level netlist | The reduced netlist (607,393 cells) was synthesized from sources older than this version and its last timing changes, and was not synthesized again, because `make gl-synth` is a whole-design synthesis. `make gl-reset` and `make gl-forwarding` passed on that netlist in the previous version and have not run on these sources. `make gl-rtl` passes on the current RTL. The top-level testbench of `dv/tb` needs eight ports and is not run on a netlist. |
 | Hold at output ports | -26 ps in `hg_mac` (88 endpoints: `rx_count_gray_o`, `xgmii_txd_o`, `xgmii_txc_o`) on flops that drive an output port directly, after synthesis with ideal clocks. In the routed `hg_mac` these ports meet hold at the fast corner with +89.9 ps or more, because the clock latency inside the unit adds to the arrival time. |
 | Queue discard double fault | A multicast frame whose copies are discarded in two queues, by two independent uncorrectable queue link errors while it is queued on both, is counted by both discards. `LOST_CELLS` then reads up to that frame's cells too high while other frames are in use, and the admission charge of its ingress port and class up to as many cells too low. Both are exact again once the buffer drains. The limits are specified under Queue link errors and checked by `queue_ecc_double_fault`. |
-| CI time on two cores | `bash .ci/run` with `CI_JOBS=2` on two pinned cores took 1:42:03, above the 105 minutes aimed at and inside the two-hour limit by 18 minutes, with 199.5 CPU minutes (coverage run 111.4, mutants 46.9, proof tasks 39.0). An earlier run on the sources before this version's new tests took 93:45. The mutant rows now run on the small unit configurations where those kill them, which saved about 4 CPU minutes. Not yet done: a killed mutant still runs its test to the end, because the testbench keeps going after an error, and stopping at the first error would save most of the 28 CPU minutes of mutant runs. `reconfig_races` now takes about 4 minutes, three times as long as before. |
+| CI time on two cores | `bash .ci/run` with `CI_JOBS=2` on two pinned cores took 1:42:03, above the 105 minutes aimed at and inside the two-hour limit by 18 minutes, with 199.5 CPU minutes (coverage run 111.4, mutants 46.9, proof tasks 39.0). An earlier run on the sources before this version's new tests took 93:45. The mutant rows now run on the small unit configurations where those kill them, which saved about 4 CPU minutes. Since that run, top-level mutant runs end at their first error (`+STOP_ON_ERROR`). `make mutants` alone with `CI_JOBS=3`, pinned to six cores of the shared 8-core machine, took 47.1 CPU minutes without the option and 34.2 with it, and every row kept its verdict. Its top-level runs took 28.8 minutes of wall time without it and 13.1 with it. M13, M16 and M45 still run most of their tests, because those find the fault only near their end. The two-core run above has not been repeated with the option. `reconfig_races` now takes about 4 minutes, three times as long as before. |
 | Bounded proofs | Buffer conservation passes to depth 32, the cuckoo move check to depth 28 (one insertion with a four-move path), the TT overlap check to depth 28 in the general environment and to depth 32 in a narrowed one (whole scenario reached at step 31), the TT slot checks to depth 18 and 16. Only the guard arithmetic and the epoch properties are proved by k-induction. The overlap check failed its induction step from unreachable states in which the walker's cursor lags time by many cycles, abc pdr ran 11 minutes undecided, and the buffer, cuckoo and slot proofs would need invariants over their RAMs that are not written. Each `.sby` file gives its reason. |
 | Lower-class frames across a step | Frames committed while the cycle position is invalid after a step, a time set or a cycle length change are not guarded, so an entry up to about 7.4 us after the position becomes valid can start late (counted `LATE_LAUNCH`; a sync frame is then cut, as `sync_late_launch` shows). After a time set, or while the rate is corrected, the guard can be up to 1 ns stricter than its written rule (specified). |
 | Late entries more than a cycle behind | An entry handled more than one cluster cycle after its time gets a launch time a whole number of cycles after its entry time. The frame still leaves at once and is counted late. |
