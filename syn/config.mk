@@ -76,15 +76,5 @@ ifeq ($(UNIT),hg_mgmt)
 export CORE_UTILIZATION = 30
 endif
 
-# hg_host_port has about a thousand cells and several hundred port bits, most
-# of them straight to flops. Port delays count from the ideal clock edge while its
-# flops see the propagated clock, so hold repair needs more buffers than the
-# stock cap of 20 % of the cells.
-ifeq ($(UNIT),hg_host_port)
-export HG_MAX_BUFFER_PERCENT = 80
-export PRE_CTS_TCL = $(HG_SYN)/hold_buffers.tcl
-export PRE_GLOBAL_ROUTE_TCL = $(HG_SYN)/hold_buffers.tcl
-endif
-
 # end on a violation count rather than iterate on stubborn tiles
 export DETAILED_ROUTE_END_ITERATION = 30
