@@ -14,6 +14,7 @@ package hg_tb_pkg;
   typedef class hg_tt_tests;
   typedef class hg_reconfig_tests;
   typedef class hg_sched_tests;
+  typedef class hg_timing_tests;
   typedef class hg_underrun_tests;
   typedef class hg_egress_tests;
   `include "hg_tb_tests.svh"
@@ -24,5 +25,6 @@ package hg_tb_pkg;
   `include "hg_tb_reconfig.svh"
   `include "hg_tb_reconfig_tests.svh"
   `include "hg_tb_sched_tests.svh"
+  `include "hg_tb_timing_tests.svh"
   `include "hg_tb_egress_tests.svh"
 endpackage

@@ -2104,6 +2104,10 @@ class hg_test_runner;
         hg_sched_tests sched_tests = new(tests);
         sched_tests.run(name);
       end
+      "cycle_timing": begin
+        hg_timing_tests timing = new(tests);
+        timing.run(name);
+      end
       "throughput_random_long", "throughput_mix_long", "sync_late_launch", "sync_settings": begin
         hg_egress_tests egress = new(tests);
         egress.run(name);
