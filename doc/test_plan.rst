@@ -230,6 +230,35 @@ the run.
        of a stream routed differently in the two banks, arriving up to 2 us
        before each boundary (also from the host) and after it, must leave by
        the record of their arrival cycle.
+   * - ``cycle_timing``
+     - The step hold, the epoch flip, a held time set and the entry write
+       window at exact core cycles, in a 12,400 ns cycle with empty tables
+       and no traffic. Accesses are placed and timed as in
+       ``reconfig_races``, and a read of a schedule register is taken as
+       performed in the cycle before ``RVALID``. For commits of the next
+       boundary a ``TIME_SET_HI`` write is performed in h to h + 3, where h
+       is the first cycle in which synchronized time is at or past 64 ns
+       before the commit point. A write in h or h + 1 must refuse the commit
+       as ``STEPPED`` and set the time in w + 8. A write in h + 2 or h + 3 is
+       held and the commit activates. ``TIME_NS_LO`` read in b + 10 then
+       returns the time without the set and read in b + 11 the set time with
+       a zero fraction, and a later read dates the set to b + 11.
+       ``SCHED_STATUS`` read in b + 4 shows the commit still pending on the
+       old bank and read in b + 5 the new active bank, which is the
+       controller's flip in b + 3. A ``VALIDATE`` of the shadow bank is
+       followed by an entry write that waits for it. The validation takes
+       one cycle longer in one phase of the core cycle count modulo 4, so v,
+       the first cycle in which it no longer runs, is found from
+       ``VALIDATING`` for each phase. ``SCHED_STATUS`` must show
+       ``VALIDATING`` and ``ENTRY_BUSY`` in the state of v - 1, only
+       ``ENTRY_BUSY`` in v and neither in v + 1, and a ``COMMIT`` taken in v
+       is refused as ``WRITE_PENDING`` and one taken in v + 1 as
+       ``NOT_VALIDATED``. With no validation running, an ``ENTRY_STATUS``
+       read right behind an entry write reads ``BUSY`` as 0, and a
+       ``COMMIT`` right behind it is refused as ``NOT_VALIDATED``. The
+       consumers' view of the flip in b + 5 is not checked, because the flip
+       leaves the bank of every cycle unchanged and is not visible outside
+       the switch.
    * - ``reconfig_jumbo_commit``
      - Six activations in a 25 us cycle, each bringing on port 2 or 3 a
        first entry at offset 0 where the old bank's entry was at 3,000 ns.
