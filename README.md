@@ -233,7 +233,7 @@ negative slack. The reduced netlist of the gate-level targets has two ports,
 | Bounded proofs | Buffer conservation passes to depth 32, the cuckoo move check to depth 28 (one insertion with a four-move path), the TT overlap check to depth 28 in the general environment and to depth 32 in a narrowed one (whole scenario reached at step 31), the TT slot checks to depth 18 and 16. Only the guard arithmetic and the epoch properties are proved by k-induction. The overlap check failed its induction step from unreachable states in which the walker's cursor lags time by many cycles, abc pdr ran 11 minutes undecided, and the buffer, cuckoo and slot proofs would need invariants over their RAMs that are not written. Each `.sby` file gives its reason. |
 | Lower-class frames across a step | Frames committed while the cycle position is invalid after a step, a time set or a cycle length change are not guarded, so an entry up to about 7.4 us after the position becomes valid can start late (counted `LATE_LAUNCH`; a sync frame is then cut, as `sync_late_launch` shows). After a time set, or while the rate is corrected, the guard can be up to 1 ns stricter than its written rule (specified). |
 | Late entries more than a cycle behind | An entry handled more than one cluster cycle after its time gets a launch time a whole number of cycles after its entry time. The frame still leaves at once and is counted late. |
-| Cycle timing not tested to the cycle | `reconfig_races` tests the commit point, the stream write window and the end of the retire interval at exact core cycles. The step hold (h + 1 and h + 2), the epoch flip seen by the consumers in b + 5, a held time set applied in b + 11 and the entry write window are specified but not tested at exact cycles. |
+| Cycle timing not all observable | `reconfig_races` and `cycle_timing` test at exact core cycles the commit point, the stream write window, the end of the retire interval, the step hold (h + 1 and h + 2), a held time set applied in b + 11, the controller's epoch flip in b + 3 (read back in b + 4 and b + 5) and the end of the entry write window. The consumers' view of the flip in b + 5 is not tested, because the flip leaves the bank of every cycle unchanged and shows nowhere outside `hg_top`. The first cycle of the entry write window (s - 1) is not tested either, because the schedule block serves one access at a time, so no later access can reach that cycle. |
 | Long throughput runs | `make test-long` (about 17 and 8 CPU minutes) is outside CI. It passed on the sources of this version before the last change to the buffer checker of the testbench. |
 | Area | The ingress ports keep their time snapshots and the per-frame FIFOs under 1,024 bits in flops. Register files are most of the area: 1,088 in the queue manager and 836 in the buffer manager. The areas are those of the PDK's fake register-file views. The held-cell counts for queue link errors make one egress queue port about 25,800 cells (`make synth-unit UNIT=hg_queue_port`). |
 | Mutants | Two survivors are waived with reasons in `dv/mutants/mutants.tsv`, the most the requirements allow. M06 (the receive cap flag) is believed equivalent: a side-by-side simulation of 381 end words, 108 of them oversize, showed no output difference, and a miter proof by k-induction passed outside the repository, but the runner's own miter proof fails because the receiver's unreset data registers start different in the two copies. M43 (the walker's generation count on a reload) is not equivalent at the walker's outputs, and no test shows the difference. M39 and M40 are killed only by `sync_coldstart`, the longest mutant runs. Row M26 left the table because the admission change removed its line. |
