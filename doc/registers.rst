@@ -17,7 +17,8 @@ accepted after the read data has been taken.
 Offsets 0x0A00 to 0x0AFF (schedule registers) and 0x0B00 to 0x0BFF
 (synchronization registers) are served by their own register blocks. An
 access to one of these regions is performed when its block answers, that is
-for a write in the cycle before ``BVALID`` is asserted, at least three cycles
+for a write in the cycle before ``BVALID`` is asserted and for a read in the
+cycle before ``RVALID`` is asserted, at least three cycles
 later than an access elsewhere, and it completes with that block's response.
 The cycle in which the schedule block takes an access is given under Cycle
 timing. Accesses to the two regions are performed one at a time.

@@ -418,7 +418,8 @@ runs, against the active bank. The validator reads one dispatch entry and one
 stream record per core cycle at most, through the same table access as the
 host, and keeps a bit per stream and MAC port to find streams with no entry or
 with two. It takes about three core cycles per entry swept plus one per
-stream. With full tables in both banks and the ports busy a quarter to a third
+stream, and over 5,500 core cycles with empty tables (5,529 or 5,530 in the
+``cycle_timing`` test, at 4,096 streams). With full tables in both banks and the ports busy a quarter to a third
 of the time, a validation of the shadow bank took 69 us in the unit
 testbench.
 
