@@ -1,16 +1,13 @@
 Design review
 =============
 
-Before any RTL was written, concrete cases were worked through the
-microarchitecture to find faults, and a second pass added the cases marked
-R2. Cases marked R3 were found while the time-triggered, reconfiguration and
-synchronization units were built and proved, and cases marked R4 in a code
-review of the finished RTL. Cases marked R5 were found in a review of the
-release candidate. Every finding that held is listed
-below with the fix taken and the test or run that covers it.
+This document lists the faults found in the microarchitecture, the RTL and
+the specification. Each row gives the failing case, its severity, the fix and
+the test, proof or run that covers it. Identifiers stay fixed, because the
+testbench refers to some of them.
 
 Severity is high for a lost, duplicated, late or corrupted frame or a hang,
-and medium for a budget or a target that could not be met as planned.
+and medium for a missed budget or target.
 
 .. list-table::
    :header-rows: 1
@@ -117,7 +114,9 @@ and medium for a budget or a target that could not be met as planned.
        check.
      - high
      - Sync frames are tagged at their projected start.
-     - Dispatcher assertion ``a_launch_sync_only`` and the projection.
+     - Lower-class selection assertion ``a_launch_sync_or_floor`` (an
+       offered frame carries a launch time exactly when it is a sync frame or
+       the first frame after an empty entry) and the projection.
        Top-level test ``tt_guard`` (minimum-size sync frames of every lower
        class swept across the guard of each entry, residence time checked).
    * - DR-12
@@ -148,8 +147,8 @@ and medium for a budget or a target that could not be met as planned.
      - The RC policer's recurrence on 64-bit times did not fit the clock.
      - medium
      - RC policing runs on 32-bit wrapping times with an interlock.
-     - ``make synth-unit UNIT=hg_policer`` (52 ps of slack at the slow
-       corner after synthesis), top-level test ``rc_policing``.
+     - ``make synth-unit UNIT=hg_policer`` (+226 ps of setup slack at the
+       slow corner after synthesis), top-level test ``rc_policing``.
    * - R2-1
      - A free list that ran low could never be refilled, because splices were
        barred from lists under the pop latency, so exhaustion ended in a hang.
