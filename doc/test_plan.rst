@@ -4,10 +4,12 @@ Test plan
 Verification runs at three levels. A transaction-level reference model,
 written from the interface specification, predicts every egress frame and
 every counter of the top-level tests. The hardest units have testbenches of
-their own. SymbiYosys checks the buffer's cell conservation and the cuckoo
-move rule at small sizes, and the same properties run as assertions in
-simulation. All simulations run with Verilator, assertions on, from a random
-initial state and fixed seeds.
+their own. SymbiYosys proves the guard arithmetic and the epoch state of the
+reconfiguration controller by k-induction. It checks the buffer's cell
+conservation, the cuckoo move rule, the guard on one dispatcher and the
+outcome of a frame in its slot to a bounded depth at small sizes, and these
+properties also run as assertions in simulation. All simulations run with
+Verilator, assertions on, from a random initial state and fixed seeds.
 
 Top-level tests
 ---------------
@@ -127,10 +129,16 @@ the run.
      - Every TT start character against its entry time from the model, within
        6.4 ns, with BE at line rate into all eight ports, the core clock
        100 ppm slow, five entries per port in a 20 us cycle (one before its
-       window, one multicast stream on four ports), 3,000 TT frames. Worst
-       early and late error per port, guard of every entry, BE frames
-       offered, forwarded and refused by buffer admission, with the BE
-       copies and TT frames adding up to the captures.
+       window, one multicast stream on four ports). In each of 75 cycles
+       every stream is sent one frame, 34 frames that leave as 40 TT
+       transmissions. The schedule starts 500 ns into the first cycle, so
+       the first three entries of each port in that cycle are passed over,
+       and the frames of the second and third are discarded as ``TT_LATE``.
+       Every other transmission is measured, and the results line counts
+       the measured frames. The test fails when fewer than 2,000 are
+       measured. Worst early and late error per port, guard of every entry,
+       BE frames offered, forwarded and refused by buffer admission, with the
+       BE copies and TT frames adding up to the captures.
    * - ``tt_guard``
      - RC0, RC1, BE5 and BE0 frames of 64, 1,518 and 9,216 bytes offered at
        sweeping times ahead of entries behind a jumbo backlog, two TT entries
@@ -258,7 +266,9 @@ the run.
        ``COMMIT`` right behind it is refused as ``NOT_VALIDATED``. The
        consumers' view of the flip in b + 5 is not checked, because the flip
        leaves the bank of every cycle unchanged and is not visible outside
-       the switch.
+       the switch. The first cycle of the entry write window, s - 1 for a
+       write performed in s, is not checked either. The schedule block serves
+       one access at a time, and no later access can reach that cycle.
    * - ``reconfig_jumbo_commit``
      - Six activations in a 25 us cycle, each bringing on port 2 or 3 a
        first entry at offset 0 where the old bank's entry was at 3,000 ns.
@@ -364,11 +374,40 @@ Unit testbenches and proofs
      - Every drop reason in order, RC streams on several ports in the same
        and consecutive cycles, a stream silent for 3 s, time steps between
        frames, BE buckets.
+   * - ``dv/unit/dispatch``
+     - One port's dispatcher with its slot pipeline and the scrubber, against
+       a model of the tables, the slots, the queues and the wire, at 16 and
+       1,024 entries. Lower classes at line rate with the schedule stopped,
+       an entry served from the previous cycle, late and missing frames under
+       jumbo lower-class load, gap drops, a table of one entry, a forward
+       step, entries held behind a busy egress port (``late_hold``), a commit
+       to the other bank, the scrub sweep and entries 1 us apart that find no
+       frame. The production size runs a full table with entries 1 us apart.
+       Every entry's outcome, handle and launch time is checked against the
+       model, and no lower-class frame may meet an entry.
+   * - ``dv/unit/reconfig``
+     - The reconfiguration controller, validator and schedule registers with
+       the eight dispatch tables and a stream table model, at 64 streams and
+       16 entries and at 4,096 streams and 1,024 entries. Every validator
+       result alone with its port and index, ``next_cycle`` and the largest
+       gap read back, the write locks, stream and entry writes in progress at
+       a ``COMMIT`` or ``VALIDATE``, the commit refusals, ``ABORT`` two and
+       three cycles after the commit point, a step held across an
+       activation, the retire interval and the writes that clear the
+       validated state. The production size also validates full tables in
+       both banks. A third configuration checks that stream table commands
+       and BE rate writes report their bank writes and the cycles in which a
+       write is in progress.
    * - ``formal/buffer``
      - Cell and reference-count conservation at two ports and 16 cells,
        including a pop and a splice on one list in adjacent cycles (bounded).
    * - ``formal/classifier``
      - A cuckoo move never hides a present key, at 8 entries.
+   * - ``formal/dispatch/hg_guard.sby``
+     - The guard limit alone, with free projected starts and entry times
+       within 2^30 ns. A lower-class frame committed under the limit ends,
+       with its wire time, the largest gap and the launch error, by the
+       entry time (k-induction, depth 8).
    * - ``formal/dispatch/hg_overlap.sby``
      - One port's dispatcher at 8 table entries, with free time, queue
        heads, slot answers and egress readiness. Every lower-class frame
@@ -383,6 +422,23 @@ Unit testbenches and proofs
        ``TT_LATE`` for a later entry, or as ``SCRUBBED``, and an entry of a
        later cycle that finds it does not end before it is discarded
        (bounded, depth 16).
+   * - ``formal/dispatch/hg_slots.sby``
+     - Slot pipeline and slot service with two streams, one of them idle,
+       targets below 4 and the egress port always ready. A watched frame is
+       sent only by an entry of its own cycle, discarded only as ``TT_LATE``
+       for an entry of a later cycle or as ``SCRUBBED``, and an entry of a
+       later cycle does not end while the frame is still in its slot
+       (bounded, depth 18).
+   * - ``formal/reconfig/hg_reconfig.sby``
+     - Commit controller and epoch fan-out to two ports, with free commands,
+       validations and bank writes, and synchronized time that advances by
+       one or two ns per core cycle or steps outside the step hold. Both
+       ports hold the same epoch state in every cycle, a flip leaves the bank
+       of every cycle near the boundary unchanged and happens only from the
+       pending state, a pending commit activates unless the schedule stops,
+       steps are held while it is pending, an armed commit has a validated
+       shadow bank and the active bank of a running schedule is never
+       writable (k-induction, depth 12).
    * - ``dv/tb/hg_tb_guard_check.sv``, ``dv/tb/hg_tb_slot_check.sv``
      - The same properties as concurrent assertions, bound into every
        dispatcher and into the top level of every top-level test. The slot
