@@ -81,7 +81,8 @@ clocks. ``MAC_PORTS`` is 8 in the production configuration.
 
 The top-level parameters ``MAC_PORTS``, ``CELLS``, ``STREAMS``, ``BUCKETS`` and
 ``DISPATCH_ENTRIES`` default to 8, 8,192, 4,096, 512 and 1,024. Reduced values
-are used only for proofs and reduced layouts.
+are used only for proofs, the small configurations of the unit testbenches,
+the gate-level netlist (the sizes of ``GL_SIZES``) and reduced layouts.
 
 Byte and lane order
 -------------------

@@ -63,10 +63,11 @@ Every sync frame has its ``correction`` field replaced before its bytes are
 written to the buffer. The stored value is the received value minus the
 frame's arrival time in continuous time (ns) times 2^16, modulo 2^64. The
 arrival time is the same stamp conversion that gives the frame's synchronized
-arrival time, so it has the resolution and error given under Receive. The
-field is edited in every sync frame, malformed or not, whatever the frame's
-receive status or lookup result. A sync frame from the host input is handled
-in the same way, with the time of its first beat as its arrival time.
+arrival time, so it has the resolution and error given under XGMII receive in
+the interface specification. The field is edited in every sync frame,
+malformed or not, whatever the frame's receive status or lookup result. A sync
+frame from the host input is handled in the same way, with the time of its
+first beat as its arrival time.
 
 A sync frame that ends with receive status ``OK`` and whose lookup hits passes
 a record to the synchronization unit when it leaves the ingress port, whether
