@@ -417,11 +417,40 @@ checks (``BOUNDARY`` and ``TRANSITION``) are made only while the schedule
 runs, against the active bank. The validator reads one dispatch entry and one
 stream record per core cycle at most, through the same table access as the
 host, and keeps a bit per stream and MAC port to find streams with no entry or
-with two. It takes about three core cycles per entry swept plus one per
-stream, and over 5,500 core cycles with empty tables (5,529 or 5,530 in the
-``cycle_timing`` test, at 4,096 streams). With full tables in both banks and the ports busy a quarter to a third
-of the time, a validation of the shadow bank took 69 us in the unit
-testbench.
+with two.
+
+A validation sweeps the tables in segments, one per MAC port while the
+schedule is stopped and two per port while it runs (the port's table in the
+active bank, then in the validated bank), and then reads the record of every
+stream. Below, G is the number of segments (8 or 16), E_v and E_a are the
+entries of the validated and of the active bank over all ports, and S is the
+number of streams (4,096). A segment takes 4 core cycles besides its entries.
+An entry of the validated bank holds its port's table access for 2 cycles,
+one read and the write-back of its ``next_cycle`` bit, and an entry of the
+active bank for one read. Every entry and every stream also takes one stream
+record read. The validator shares these reads with the scrubber, which gets
+at most every second read that both request, and it gets no read in a cycle
+in which a lookup or a table command reads the same bank. An entry read waits
+while the table walker of the port reads its table.
+
+With no traffic, table commands or walker reads, and with the scrubber taking
+one stream record read in four cycles, as it does for streams that are not TT,
+a validation takes
+
+    4 G + 2 E_v + 4/3 (E_a + S)
+
+core cycles, plus up to 12 for every segment that holds entries and a few for
+the start and the end of the sweep. With empty tables and the schedule running
+this comes to about 5,530 core cycles. Under any load a validation ends within
+
+    16 G + 2 (E_v + E_a + S) + W + K + 8
+
+core cycles, where W is the number of table walker reads of the port being
+swept and K the number of cycles in which a lookup or a table command reads
+the bank that the validator reads. A lookup reads the stream table once for
+every frame whose key is found. Software that neither polls
+``VALIDATING`` nor waits for ``IRQ_STATUS.VALIDATE_DONE`` must allow this
+time before it relies on the result, for example with a ``COMMIT``.
 
 The quantities below are used, all in ns. L is the cluster cycle length.
 
