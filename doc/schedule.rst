@@ -441,16 +441,10 @@ a validation takes
 
 core cycles, plus up to 12 for every segment that holds entries and a few for
 the start and the end of the sweep. With empty tables and the schedule running
-this comes to about 5,530 core cycles. Under any load a validation ends within
-
-    16 G + 2 (E_v + E_a + S) + W + K + 8
-
-core cycles, where W is the number of table walker reads of the port being
-swept and K the number of cycles in which a lookup or a table command reads
-the bank that the validator reads. A lookup reads the stream table once for
-every frame whose key is found. Software that neither polls
-``VALIDATING`` nor waits for ``IRQ_STATUS.VALIDATE_DONE`` must allow this
-time before it relies on the result, for example with a ``COMMIT``.
+this comes to about 5,530 core cycles. Table walker reads of the port being
+swept, lookups and table commands each delay the validation by the reads
+they take from it, so software polls ``VALIDATING`` or waits for
+``IRQ_STATUS.VALIDATE_DONE`` before it relies on the result.
 
 The quantities below are used, all in ns. L is the cluster cycle length.
 
