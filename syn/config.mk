@@ -70,6 +70,13 @@ export PLACE_DENSITY = 0.45
 export MACRO_PLACE_HALO = 8 4
 endif
 
+# hg_mac drives its XGMII and gray count outputs straight from flops, which
+# meet the output hold requirement by only a few ps after repair, and routing
+# takes that back, so its hold repair keeps a margin.
+ifeq ($(UNIT),hg_mac)
+export HOLD_SLACK_MARGIN = 20
+endif
+
 # hg_mgmt has 5,745 pins, which need about 550 um of edge at the pin placer's
 # two-track spacing. At 40 % its reduced core only just gives that.
 ifeq ($(UNIT),hg_mgmt)

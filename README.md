@@ -188,25 +188,23 @@ Synthesis, layout and gate-level results per unit, each with its make
 target, are tabulated in `syn/README.md`. Each of the eleven units of
 `hg_top` synthesized alone at production size meets setup at the slow corner
 after pre-placement buffering, with the least slack in `hg_egress_lane` (+32 ps) and
-`hg_buffer_manager` (+37.1 ps). The queue manager, whose lost-charge path
-failed by 263 ps in the previous version, meets setup with +167.6 ps. After
+`hg_buffer_manager` (+37.1 ps). The queue manager meets setup with +186.7 ps. After
 synthesis, with ideal clocks, hold fails only at flops of `hg_mac` that drive
-its output ports directly (-26 ps), and these meet hold after layout.
+its output ports directly (-26 ps).
 
 ## Sign-off
 
-The release is not 1.0. The whole design fails setup by 388.9 ps, nine of
-the thirteen units have not been laid out, and the gate-level netlist
-predates this version.
+The design is not signed off for release 1.0. The whole design fails setup
+at the slow corner, and some units have not passed layout.
 
 | Step | Result | Make target |
 |---|---|---|
-| Whole design synthesized and timed at full size | fails setup at the slow corner by 388.9 ps after pre-placement buffering, on the sources at the start of this version (1,167,890 cells, 836,501 um2); hold fails by 20.8 ps at the fast corner at output ports | `make synth` |
-| Units synthesized alone at full size | each of the eleven units synthesized alone meets setup at the slow corner, the least slack +32 ps (`hg_egress_lane`); `hg_scrubber` and `hg_host_port` are synthesized only by their layouts, which pass | `make synth-unit UNIT=...` |
-| Layout of `hg_scrubber`, `hg_host_port`, `hg_mac`, `hg_time_base` | each passes: every net routed, 0 router DRC violations, no negative setup or hold slack at either corner (table in `syn/README.md`) | `make pnr-unit UNIT=...` |
-| Layout of the other nine units | not run | `make pnr` |
-| Reduced netlist started from X in Icarus leaves reset with every control output known | not run on these sources | `make gl-reset` |
-| Reduced netlist passes the gate-level forwarding test | not run on these sources | `make gl-forwarding` |
+| Whole design synthesized and timed at full size | fails setup at the slow corner by 388.9 ps after pre-placement buffering, on the sources before the one-hot held-cell selects (1,167,890 cells, 836,501 um2); hold fails by 20.8 ps at the fast corner at output ports; not run on the current sources | `make synth` |
+| Units synthesized alone at full size | each of the eleven units synthesized alone meets setup at the slow corner, the least slack +32 ps (`hg_egress_lane`); `hg_scrubber` and `hg_host_port` are synthesized only by their layouts | `make synth-unit UNIT=...` |
+| Layout of `hg_scrubber`, `hg_host_port`, `hg_time_base` | each passes: every net routed, 0 router DRC violations, no negative setup or hold slack at either corner (table in `syn/README.md`) | `make pnr-unit UNIT=...` |
+| Layout of the other ten units | not passed on the current constraints (table in `syn/README.md`) | `make pnr` |
+| Reduced netlist started from X in Icarus leaves reset with every control output known | passes on the current RTL, `READY` at core cycle 542 | `make gl-reset` |
+| Reduced netlist passes the gate-level forwarding test | passes on the current RTL, 5 of 5 frames in 1,660 core cycles | `make gl-forwarding` |
 | The same two tests on the RTL at the reduced sizes | both pass, `READY` at core cycle 542, 5 of 5 frames | `make gl-rtl` |
 
 `make pnr` lays out every unit of `hg_top` one at a time from the one
@@ -224,19 +222,19 @@ negative slack. The reduced netlist of the gate-level targets has two ports,
 
 | Item | Reason |
 |---|---|
-| `make synth` on the whole design | Not closed, on its second attempt. The run of this version, on the sources at its start, synthesized the whole design at production size to 1,167,890 cells and 2,571 register files (836,501 um2) in 3 h 48 min with a peak of 8.6 GB. After pre-placement buffering it fails setup at the slow corner by 388.9 ps (total -1,475.4 ns) and hold at the fast corner by 20.8 ps at output ports. The three worst setup paths run from `give_queue_q` of queue port 0 to its per-queue, per-ingress-port cell counts (`owned_q`, now `held_q`), through a chain of some thirty fanout buffers that pre-placement buffering built on the select, and the report does not list the paths behind them. The queue manager synthesized alone meets setup on the current sources (+167.6 ps), so the failure comes with the flattened netlist. The fix planned is a registered one-hot select per queue and ingress port in place of the shared `give_queue_q` and `take_queue_q` compares, which is not yet made. The held-cell and free-list changes of this version came after the run, and the buffer manager, queue manager and management unit were synthesized again alone (+37.1, +167.6 and +436.2 ps). The previous version's run failed by 188.8 ps at a path that has since been fixed. |
-| `make pnr` | Not passed. `hg_scrubber`, `hg_host_port`, `hg_mac` and `hg_time_base` pass. The other nine units have not been laid out at their current sizes, because the whole-design synthesis needs the machine's memory to itself and each of them takes one to three hours. `hg_egress_lane` is laid out at 64 dispatch entries, so no layout covers the dispatch table at its full 1,024 entries. `hg_host_port` needed a higher cap on repair buffers than the other units, because most of its flops sit behind ports whose delays count from the ideal clock edge. |
-| Gate-level netlist | The reduced netlist (607,393 cells) was synthesized from sources older than this version and its last timing changes, and was not synthesized again, because `make gl-synth` is a whole-design synthesis. `make gl-reset` and `make gl-forwarding` passed on that netlist in the previous version and have not run on these sources. `make gl-rtl` passes on the current RTL. The top-level testbench of `dv/tb` needs eight ports and is not run on a netlist. |
-| Hold at output ports | -26 ps in `hg_mac` (88 endpoints: `rx_count_gray_o`, `xgmii_txd_o`, `xgmii_txc_o`) on flops that drive an output port directly, after synthesis with ideal clocks. In the routed `hg_mac` these ports meet hold at the fast corner with +89.9 ps or more, because the clock latency inside the unit adds to the arrival time. |
+| `make synth` on the whole design | Not closed after two attempts. The better run, on older sources, failed setup at the slow corner by 188.8 ps at a path that has since been fixed. The second, on the sources before the one-hot held-cell selects, synthesized the whole design at production size to 1,167,890 cells and 2,571 register files (836,501 um2) in 3 h 48 min with a peak of 8.6 GB, and failed setup by 388.9 ps (total -1,475.4 ns) and hold at the fast corner by 20.8 ps at output ports. Its three worst setup paths ran from the registered queue select of queue port 0 to its per-queue, per-ingress-port held-cell counts through a chain of some thirty fanout buffers, and the report does not list the paths behind them. Each held-cell counter now adds and subtracts under its own registered one-hot select, and the queue port (+338.1 ps) and queue manager (+186.7 ps) synthesized alone meet setup, but the whole design has not been synthesized again. A miter of the queue port before and after that change, run outside the repository at production size, proved its outputs equal cycle for cycle by k-induction, with both copies reading one model of the link RAM and their unreset registers starting equal. |
+| `make pnr` | Not passed. `hg_scrubber`, `hg_host_port` and `hg_time_base` pass. `hg_mac` is laid out again with a hold repair margin, after its first layout failed hold at the fast corner by 2.9 ps at two output ports. The units whose row in the layout table reads not run have not been laid out on the current constraints, because each takes one to three hours and only two fit in memory at once. `hg_egress_lane` is laid out at 64 dispatch entries, so no layout covers the dispatch table at its full 1,024 entries. |
+| Gate-level tests | The top-level testbench of `dv/tb` needs eight ports and is not run on a netlist. The reduced netlist runs only `make gl-reset` and `make gl-forwarding`, without delays. |
+| Hold at output ports | -26 ps in `hg_mac` (88 endpoints: `rx_count_gray_o`, `xgmii_txd_o`, `xgmii_txc_o`) on flops that drive an output port directly, after synthesis with ideal clocks. The output delays count from the clock's arrival at a flop of the unit, so in layout these ports need about 64 ps of path after their flop, which hold repair adds. |
 | Queue discard double fault | A multicast frame whose copies are discarded in two queues, by two independent uncorrectable queue link errors while it is queued on both, is counted by both discards. `LOST_CELLS` then reads up to that frame's cells too high while other frames are in use, and the admission charge of its ingress port and class up to as many cells too low. Both are exact again once the buffer drains. The limits are specified under Queue link errors and checked by `queue_ecc_double_fault`. |
 | CI time on two cores | `bash .ci/run` with `CI_JOBS=2` on two pinned cores took 1:42:03, above the 105 minutes aimed at and inside the two-hour limit by 18 minutes, with 199.5 CPU minutes (coverage run 111.4, mutants 46.9, proof tasks 39.0). An earlier run on the sources before this version's new tests took 93:45. The mutant rows now run on the small unit configurations where those kill them, which saved about 4 CPU minutes. Since that run, top-level mutant runs end at their first error (`+STOP_ON_ERROR`). `make mutants` alone with `CI_JOBS=3`, pinned to six cores of the shared 8-core machine, took 47.1 CPU minutes without the option and 34.2 with it, and every row kept its verdict. Its top-level runs took 28.8 minutes of wall time without it and 13.1 with it. M13, M16 and M45 still run most of their tests, because those find the fault only near their end. The two-core run above has not been repeated with the option. `reconfig_races` now takes about 4 minutes, three times as long as before. |
-| Bounded proofs | Buffer conservation passes to depth 32, the cuckoo move check to depth 28 (one insertion with a four-move path), the TT overlap check to depth 28 in the general environment and to depth 32 in a narrowed one (whole scenario reached at step 31), the TT slot checks to depth 18 and 16. Only the guard arithmetic and the epoch properties are proved by k-induction. The overlap check failed its induction step from unreachable states in which the walker's cursor lags time by many cycles, abc pdr ran 11 minutes undecided, and the buffer, cuckoo and slot proofs would need invariants over their RAMs that are not written. Each `.sby` file gives its reason. |
+| Bounded proofs | Buffer conservation passes to depth 32, the cuckoo move check to depth 28 (one insertion with a four-move path), the TT overlap check to depth 28 in the general environment and to depth 32 in a narrowed one (whole scenario reached at step 31), the TT slot checks to depth 18 and 16. Only the guard arithmetic and the epoch properties are proved by k-induction. The overlap check failed its induction step from unreachable states in which the walker's cursor lags time by many cycles, abc pdr ran 10 minutes undecided, and the buffer, cuckoo and slot proofs would need invariants over their RAMs that are not written. Each `.sby` file gives its reason. |
 | Lower-class frames across a step | Frames committed while the cycle position is invalid after a step, a time set or a cycle length change are not guarded, so an entry up to about 7.4 us after the position becomes valid can start late (counted `LATE_LAUNCH`; a sync frame is then cut, as `sync_late_launch` shows). After a time set, or while the rate is corrected, the guard can be up to 1 ns stricter than its written rule (specified). |
 | Late entries more than a cycle behind | An entry handled more than one cluster cycle after its time gets a launch time a whole number of cycles after its entry time. The frame still leaves at once and is counted late. |
 | Cycle timing not all observable | `reconfig_races` and `cycle_timing` test at exact core cycles the commit point, the stream write window, the end of the retire interval, the step hold (h + 1 and h + 2), a held time set applied in b + 11, the controller's epoch flip in b + 3 (read back in b + 4 and b + 5) and the end of the entry write window. The consumers' view of the flip in b + 5 is not tested, because the flip leaves the bank of every cycle unchanged and shows nowhere outside `hg_top`. The first cycle of the entry write window (s - 1) is not tested either, because the schedule block serves one access at a time, so no later access can reach that cycle. |
 | Long throughput runs | `make test-long` (about 17 and 8 CPU minutes) is outside CI. It passed on the sources of this version before the last change to the buffer checker of the testbench. |
-| Area | The ingress ports keep their time snapshots and the per-frame FIFOs under 1,024 bits in flops. Register files are most of the area: 1,088 in the queue manager and 836 in the buffer manager. The areas are those of the PDK's fake register-file views. The held-cell counts for queue link errors make one egress queue port about 25,800 cells (`make synth-unit UNIT=hg_queue_port`). |
-| Mutants | Two survivors are waived with reasons in `dv/mutants/mutants.tsv`, the most the requirements allow. M06 (the receive cap flag) is believed equivalent: a side-by-side simulation of 381 end words, 108 of them oversize, showed no output difference, and a miter proof by k-induction passed outside the repository, but the runner's own miter proof fails because the receiver's unreset data registers start different in the two copies. M43 (the walker's generation count on a reload) is not equivalent at the walker's outputs, and no test shows the difference. M39 and M40 are killed only by `sync_coldstart`, the longest mutant runs. Row M26 left the table because the admission change removed its line. |
+| Area | The ingress ports keep their time snapshots and the per-frame FIFOs under 1,024 bits in flops. Register files are most of the area: 1,088 in the queue manager and 836 in the buffer manager. The areas are those of the PDK's fake register-file views. The held-cell counts for queue link errors make one egress queue port 30,103 cells (`make synth-unit UNIT=hg_queue_port`). |
+| Mutants | Two survivors are waived with reasons in `dv/mutants/mutants.tsv`, the most the requirements allow. M06 (the receive cap flag) is believed equivalent: a two-copy simulation of frames of 9,190 to 9,250 bytes showed no output difference, and a miter proof by k-induction passed outside the repository, but the runner's own miter proof fails because the receiver's unreset data registers start different in the two copies. M43 (the walker's generation count on a reload) is not equivalent at the walker's outputs, and no test shows the difference. M39 and M40 are killed only by `sync_coldstart`. |
 | Coverage exclusions | Function bodies that return from inside an `if` or `case` are excluded, because Verilator 5.052 counts none of their arms, so misses inside them are hidden. |
-| File size | `hg_top.sv` has about 900 lines of instances and wiring, above the 600-line guide. Moving each port's dispatcher and egress port into `hg_egress_lane` saved only 18 lines, because the lines are port lists. |
+| File size | `hg_top.sv` has about 900 lines of instances and wiring, above the 600-line guide, and `hg_validator.sv` (666) and `hg_table_walker.sv` (647) are above it too. Moving each port's dispatcher and egress port into `hg_egress_lane` saved only 18 lines, because the lines are port lists. |
 | Wall-clock limits under load | On a machine loaded far beyond its cores, `tt_guard`, `tt_accuracy`, `sync_faulty`, `sync_coldstart` and `reconfig_target` overran the 600 s limit of `make test` and passed with a longer one. `make ci` runs no more jobs than cores. |
