@@ -192,6 +192,27 @@ the run.
        the commit point, refused as ``SYNC_LOST``, and 500 ns after it,
        activated. BE at line rate throughout, every frame and counter against
        the model.
+   * - ``sync_reconfig``
+     - Four sync masters drifting by up to 100 ppm and one sending arbitrary
+       times bring the switch to ``SYNCHRONIZED`` with the core clock 90 ppm
+       fast, so the servo changes the rate at every close. Closes fall 20 us
+       into each 50 us integration cycle, and ``SYNC_CYCLES`` is 2 to shorten
+       the run. A 25 us schedule then runs with BE at line rate, and two
+       commits activate 5 us after a close whose rate update falls between
+       their commit point and their boundary. One correct master stops before
+       a third commit, whose close before the commit point holds four
+       readings, and the commit must activate as written. Then every master
+       stops with ``LOSS_CYCLES`` at 1, so the close 17.7 us before the commit
+       point leaves ``SYNCHRONIZED``, and the armed commit is refused as
+       ``SYNC_LOST`` with no flip. A last commit is armed with synchronization
+       off, on the validated state that the refusal left. Synchronization is
+       switched on after its commit point, and the coldstart close requests a
+       step of about 1,000 ns 5 us before the boundary. The step must take
+       effect after the flip and count in ``SYNC_STEPS``. Every TT start is
+       checked within 6.4 ns of its entry in the time that the servo keeps,
+       and every frame of a stream in all schedules must leave exactly once.
+       The guard, ``ACTIVATED_CYCLE``, every reading, rate and state and every
+       counter are checked against the model.
    * - ``reconfig_refusals``
      - Every commit refusal (``NOT_STARTED``, ``BUSY``, ``NOT_VALIDATED``,
        ``SHORT_CYCLE`` at 12,351 ns and not at 12,352 ns, ``STEPPED`` at once

@@ -13,6 +13,7 @@ package hg_tb_pkg;
   typedef class hg_sync_tests;
   typedef class hg_tt_tests;
   typedef class hg_reconfig_tests;
+  typedef class hg_sync_reconfig_tests;
   typedef class hg_sched_tests;
   typedef class hg_timing_tests;
   typedef class hg_underrun_tests;
@@ -24,6 +25,7 @@ package hg_tb_pkg;
   `include "hg_tb_tt_tests.svh"
   `include "hg_tb_reconfig.svh"
   `include "hg_tb_reconfig_tests.svh"
+  `include "hg_tb_sync_reconfig_tests.svh"
   `include "hg_tb_sched_tests.svh"
   `include "hg_tb_timing_tests.svh"
   `include "hg_tb_egress_tests.svh"

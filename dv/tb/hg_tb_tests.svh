@@ -2107,6 +2107,10 @@ class hg_test_runner;
         hg_reconfig_tests reconfig = new(tests);
         reconfig.run(name);
       end
+      "sync_reconfig": begin
+        hg_sync_reconfig_tests cases = new(tests);
+        cases.run_sync_reconfig();
+      end
       "reconfig_races", "reconfig_jumbo_commit", "schedule_start": begin
         hg_sched_tests sched_tests = new(tests);
         sched_tests.run(name);
