@@ -20,6 +20,17 @@ fires. Tests that are known to fail are listed in ``dv/known_failures.txt``
 with a reason. They still run, and they are reported, but they do not fail
 the run.
 
+In every test the transmit monitor of each port checks the deficit idle
+count. A gap is counted from the terminate character, or from the character
+after an error character, to the next start character. Every gap must be at
+least 9 bytes, and over any run of consecutive gaps the sum of 12 less each
+gap must not exceed 3. Gaps above 15 bytes and a mean above 12 bytes are
+not flagged, because the monitor cannot tell a transmitter that waits for a
+frame from one that has a frame ready. ``LATE_LAUNCH`` must stay zero, and
+every TT frame must start within 6.4 ns of its entry, in every test except
+``sync_late_launch``, which sets the time while a frame that no guard held
+back is on the wire.
+
 .. list-table::
    :header-rows: 1
    :widths: 20 80
@@ -163,6 +174,27 @@ the run.
        ``LARGEST_GAP`` read back, and frames of a window that wraps the
        cycle end (a jumbo frame ending in the next cycle) sent in the cycle
        after their arrival.
+   * - ``tt_window_edges``
+     - TT frames of 64 and 1,500 bytes, started on lane 0 and on lane 4,
+       whose arrival time falls about 20 ns before and after
+       ``window_open`` and ``window_close`` of their stream. The four
+       frames inside the window are sent at their entry within 6.4 ns, and
+       the four outside are counted as ``TT_WINDOW``. A window taken from
+       the end of the frame or from the admission decision fails.
+   * - ``cycle_one_second``
+     - A cluster cycle of 10^9 ns. While stopped, the validator is run at
+       1 ns either side of the end of a wrapped interval, of
+       ``window_open``, of ``SPACING`` and of ``WRAP``, with an offset and
+       a ``window_close`` equal to the cycle length, and code, port and
+       index are compared with the model. ``LARGEST_GAP`` of a table whose
+       wrap gap takes a sum of offset and cycle length above 2^30 must read
+       999,898,764. Time is then set 120 us before the end of cycle 4
+       (past 2^32 ns) and the schedule started. ``BOUNDARY`` is checked at
+       1 ns either side while it runs, and a commit of cycle 5 must activate
+       at that boundary. Six TT frames leave within 6.4 ns of entries at
+       offsets from 30,000 ns before the cycle end to 493 ns after it, among
+       them a ``next_cycle`` entry of the wrapped window and two full-length
+       frames back to back across the boundary, one from each bank.
    * - ``reconfig_target``
      - Twenty commits among three schedules (maintenance, flight, degraded) in
        a 25 us cycle with BE at line rate into all eight ports. Six TT streams

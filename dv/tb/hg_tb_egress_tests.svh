@@ -177,6 +177,7 @@ class hg_egress_tests;
 
     cases.setup(50000);
     tt.check_sync = 1'b1;
+    tt.late_expected = 1'b1;
     cases.sched.add_tt_stream(0, 700, 9'h004, 1522, 2000, 15000, stream_mac(700));
     cases.sched.add_tt_stream(0, 701, 9'h004, 1522, 2000, 15000, stream_mac(701));
     env.api.add_stream(stream_mac(702), 12'd1, 702, 0, 9'h004);

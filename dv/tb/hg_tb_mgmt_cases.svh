@@ -190,6 +190,7 @@ class hg_mgmt_cases;
     foreach (env.monitors[port]) begin
       env.monitors[port].stray_characters = 0;
       env.monitors[port].short_gaps = 0;
+      env.monitors[port].deficit_errors = 0;
     end
     foreach (env.error_ended[i]) begin
       hg_frame frame = env.error_ended[i];

@@ -109,9 +109,6 @@ class hg_tests;
 
   task check_link_errors();
     foreach (env.monitors[port]) begin
-      if (env.monitors[port].short_gaps != 0)
-        tb_error($sformatf("port %0d: %0d gaps under 9 bytes", port, env.monitors[port].short_gaps
-                 ));
       if (env.monitors[port].stray_characters != 0)
         tb_error(
             $sformatf(
@@ -2123,6 +2120,10 @@ class hg_test_runner;
         hg_egress_tests egress = new(tests);
         egress.run(name);
       end
+      "cycle_one_second", "tt_window_edges": begin
+        hg_edge_tests edges = new(tests);
+        edges.run(name);
+      end
       default: tb_error($sformatf("unknown test %s", name));
     endcase
     report(name, tests);
@@ -2145,6 +2146,18 @@ class hg_test_runner;
   static function void report(string name, hg_tests tests);
     if (reported) return;
     reported = 1'b1;
+    foreach (tests.env.monitors[port]) begin
+      if (tests.env.monitors[port].short_gaps != 0)
+        tb_error($sformatf("port %0d: %0d gaps under 9 bytes", port,
+                           tests.env.monitors[port].short_gaps));
+      if (tests.env.monitors[port].deficit_errors != 0)
+        tb_error($sformatf(
+                 "port %0d: %0d gaps save more than 3 bytes against a 12-byte mean, the first at byte %0d",
+                 port,
+                 tests.env.monitors[port].deficit_errors,
+                 tests.env.monitors[port].deficit_error_position
+                 ));
+    end
     tests.env.close_captures();
     if (tests.results != "") $display("RESULTS %s %s", name, tests.results);
     if (error_count == 0) $display("TEST %s PASS", name);

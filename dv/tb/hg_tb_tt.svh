@@ -91,7 +91,9 @@ class hg_tt_model;
   hg_counter_t     gap_drops       [MacPorts];
   hg_counter_t     scrubbed        [MacPorts];
 
-  // launches that found the transmitter still busy, and the end of the last frame on each wire
+  // launches that found the transmitter still busy, and the end of the last frame on each wire;
+  // only a test that puts an unguarded frame ahead of an entry sets late_expected
+  bit              late_expected;
   hg_counter_t     late_launch     [MacPorts];
   hg_counter_t     sync_late       [MacPorts];
   real             late_by         [MacPorts] [       $];
@@ -568,6 +570,16 @@ class hg_tt_model;
     late_launch[port].frames++;
     late_by[port].push_back(start_ns - launch.entry_ns);
     late_was_sync[port].push_back(sync_stub);
+    if (!late_expected)
+      tb_error($sformatf(
+               "port %0d: %s of stream %0d for the entry at %.1f ns started late at %.1f ns, wire busy until %.1f ns",
+               port,
+               sync_stub ? "sync frame" : "TT frame",
+               launch.stream,
+               launch.entry_ns,
+               start_ns,
+               busy_until
+               ));
     if (start_ns < busy_until - calibration_ns || start_ns > busy_until + 192.0)
       tb_error($sformatf(
                "port %0d: late TT frame of stream %0d started at %.1f ns, the wire was free at %.1f ns",
@@ -660,6 +672,7 @@ class hg_tt_model;
       model.egress_count[port][KindGapDrop]  = gap_drops[port];
       model.egress_count[port][KindScrubbed] = scrubbed[port];
       model.egress_count[port][KindLateLaunch] = late_launch[port];
+      if (!late_expected) model.egress_count[port][KindLateLaunch] = '{default: 0};
       model.egress_count[port][KindSyncLate] = sync_late[port];
     end
   endfunction

@@ -138,6 +138,11 @@ class hg_xgmii_monitor;
   int unsigned        frames;
   int                 short_gaps;
 
+  // deficit idle count: no run of consecutive gaps may save more than 3 bytes against 12
+  int                 deficit;
+  int                 deficit_errors;
+  longint unsigned    deficit_error_position;
+
   // good frames since the last window reset, for rate measurements
   int unsigned        window_frames;
   longint unsigned    window_bytes;
@@ -194,6 +199,18 @@ class hg_xgmii_monitor;
     return real'(window_frames - 1) / ((window_last - window_first) * 1.0e-6);
   endfunction
 
+  // gaps count from the terminate, or from the character after an error character
+  function void check_gap(longint unsigned gap, longint unsigned here);
+    if (gap < 9) short_gaps++;
+    deficit += 12 - int'(gap > 64 ? 64 : gap);
+    if (deficit < 0) deficit = 0;
+    if (deficit > 3) begin
+      if (deficit_errors == 0) deficit_error_position = here;
+      deficit_errors++;
+      deficit = 3;
+    end
+  endfunction
+
   task run();
     forever begin
       @(negedge vif.clk);
@@ -209,13 +226,15 @@ class hg_xgmii_monitor;
           Idle, Errored: begin
             if (control && value == 8'hfb) begin
               if (lane != 0 && lane != 4) stray_characters++;
-              if (state == Idle && had_terminate && here - terminate_position < 9) short_gaps++;
+              if (had_terminate) check_gap(here - terminate_position, here);
               current = new(bytes);
               current.start_lane = lane;
               current.start_time = $realtime - vif.period / 2.0 + 800.0 * lane;
               bytes.delete();
               preamble_count = 0;
               state = Preamble;
+            end else if (control && value == 8'hfe && state == Errored && had_terminate) begin
+              terminate_position = here + 1;
             end else if (!(control && (value == 8'h07 || value == 8'hfe))) begin
               stray_characters++;
             end
@@ -226,7 +245,8 @@ class hg_xgmii_monitor;
             else if (control && value == 8'hfe) begin
               end_char = value;
               finish_frame(1'b1);
-              had_terminate = 1'b0;
+              terminate_position = here + 1;
+              had_terminate = 1'b1;
               state = Errored;
             end else begin
               stray_characters++;
@@ -244,7 +264,8 @@ class hg_xgmii_monitor;
             end else begin
               end_char = value;
               finish_frame(1'b1);
-              had_terminate = 1'b0;
+              terminate_position = here + 1;
+              had_terminate = value == 8'hfe;
               state = Errored;
             end
           end
