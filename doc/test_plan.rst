@@ -356,7 +356,9 @@ back is on the wire.
        numbers, links of 0.5 to 2 us with an upstream correction, the core
        clock 95 ppm slow, 110 cycles of 50 us. From the tenth cycle on the
        switch time stays within 20 ns of the correct masters' midpoint.
-       Every reading, average, rate, state and counter against the model.
+       Every reading, average, rate, state and counter against the model,
+       and ``SYNC_STEPS`` after every close, as in every test that follows
+       the closes.
    * - ``sync_faulty``
      - A master sending two readings per cycle inside the acceptance window,
        another master's identifier from a foreign port and from a foreign
@@ -369,7 +371,9 @@ back is on the wire.
        switched off while five masters send, coldstart with five, and
        coldstart with one at ``MIN_MASTERS`` 1. Register reset values, every
        state change and its interrupt, the ``GOOD`` and ``BAD`` counts, the
-       short closes and every counter.
+       short closes and every counter. ``SYNC_STEPS`` rises by one exactly at
+       a usable close outside ``SYNCHRONIZED`` whose step, rounded from the
+       reported ``SYNC_OFFSET``, is not zero.
    * - ``sync_checks``
      - Two masters in coldstart, one 3 s ahead of the switch and one 3 s
        behind, whose offsets must read 0x7FFF_FFFF and 0x8000_0000 in
@@ -402,6 +406,33 @@ back is on the wire.
        enabling. Host sync frames of one master paused inside the frame,
        12 us without a set (accepted) and 20 us across a ``TIME_SET``, which
        reaches the unit 16 us after the set and counts as ``STEP``.
+   * - ``sync_eight_masters``
+     - Seven correct masters at up to 100 ppm and one sending arbitrary times
+       on all eight ports for 10 cycles, then six and seven correct masters
+       spread over 400 ns for 3 cycles each, so that usable closes keep 4, 5
+       and 6 readings and the kept readings lie up to 200 ns from the
+       reference. ``SYNC_OFFSET`` against the mean of the kept readings
+       within 8 ns, and exactly against the average of the readings shown in
+       ``SYNC_MASTER_OFFSET`` (as in every test that follows the closes).
+       From the tenth cycle on the switch time stays within 20 ns of the
+       correct masters' midpoint.
+   * - ``sync_lost_step``
+     - The eight masters of ``sync_eight_masters`` until ``SYNCHRONIZED``,
+       then the correct ones spread and moved 400 ns ahead, so that
+       ``LOSS_CYCLES`` usable but bad closes lead to ``LOST`` with the rate
+       held. The next close makes one step, counted in ``SYNC_STEPS``, and
+       the time read before and after that close differs by the step plus
+       the held rate within 4 ns.
+   * - ``time_increment``
+     - ``INCREMENT_FRAC`` alone is staged and changes nothing until
+       ``INCREMENT_NS`` is written. At the reset increment, 1.75 ns, about
+       1.72 ns, 2 ns and the reset value again, the time and fraction read
+       20 us apart advance by exactly the increment times the core cycles.
+       The first read comes 1 us after the write, because the specification
+       gives no latency for a new increment.
+       At three of them a frame into every port, on lanes 0 and 4, is stamped
+       within 6.2 ns of its start character (5.2 ns and the whole-ns
+       register).
 
 Unit testbenches and proofs
 ---------------------------

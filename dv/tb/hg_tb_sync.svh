@@ -11,6 +11,7 @@ localparam bit [15:0] RegSyncGain = 16'h0b24;
 localparam bit [15:0] RegSyncRateLimit = 16'h0b28;
 localparam bit [15:0] RegSyncDropStep = 16'h0b40;
 localparam bit [15:0] RegSyncCloses = 16'h0b60;
+localparam bit [15:0] RegSyncSteps = 16'h0b6c;
 
 function automatic bit [15:0] reg_sync_master(int master, int word);
   return 16'h0b80 + 16'(16 * master + 4 * word);
@@ -175,6 +176,9 @@ class hg_sync_model;
   int unsigned    closes;
   int unsigned    short_closes;
   int unsigned    spread_closes;
+  int unsigned    steps;
+  longint         last_step;
+  int             last_kept;
 
   function real global_ns(realtime t);
     return epoch_ns + t / 1000.0;
@@ -229,6 +233,7 @@ class hg_sync_model;
     spread_ok = 1'b1;
     o8 = 0;
     step = 0;
+    last_kept = 0;
     if (n < int'(min_masters == 0 ? 1 : min_masters) || n == 0) return;
     if (n >= 4) begin
       foreach (readings[i]) begin
@@ -253,6 +258,7 @@ class hg_sync_model;
     end
     if (!spread_ok) return;
     usable = 1'b1;
+    last_kept = kept;
     begin
       longint scaled = sum * reciprocal[kept];
       longint mean = scaled >>> 8;
@@ -273,6 +279,11 @@ class hg_sync_model;
     bit good_close;
     closes++;
     good_close = usable && o8 <= longint'(precision) * 256 && o8 >= -longint'(precision) * 256;
+
+    // the step is floor(o + 1/2) and a zero step is not counted
+    last_step = 0;
+    if (usable && state != SyncSynchronized) last_step = (o8 + 128) >>> 8;
+    if (last_step != 0) steps++;
     case (state)
       SyncColdstart: begin
         if (usable) set_state(SyncIntegrating);
@@ -635,6 +646,7 @@ class hg_sync_tests;
                  real'(o8) / 256.0
                  ));
       o8 = reported;
+      check_average(cycle, ids, reported);
     end
     foreach (holds[id]) begin
       if (!holds[id]) continue;
@@ -654,6 +666,15 @@ class hg_sync_tests;
               sync.rate
               ));
     check_state($sformatf("after cycle %0d", cycle));
+    env.bus.read(RegSyncSteps, value);
+    if (value != sync.steps)
+      mismatch($sformatf(
+               "cycle %0d: SYNC_STEPS %0d, model %0d (step of this close %0d ns)",
+               cycle,
+               value,
+               sync.steps,
+               sync.last_step
+               ));
 
     // the open collection follows from the switch's own time
     begin
@@ -683,6 +704,35 @@ class hg_sync_tests;
                  sync.integral
                  ));
     end
+  endtask
+
+  // The readings shown in SYNC_MASTER_OFFSET give the reported average exactly, with
+  // no stamp error. A saturated reading is not its offset, so it skips the check.
+  task check_average(longint cycle, int ids[$], longint reported);
+    longint shown[$];
+    bit usable;
+    bit spread_ok;
+    longint o8;
+    longint step;
+    int kept = sync.last_kept;
+    string listed = "";
+    foreach (ids[i]) begin
+      bit [31:0] value;
+      env.bus.read(reg_sync_master(ids[i], 3), value);
+      if (value == 32'h7fff_ffff || value == 32'h8000_0000) return;
+      shown.push_back(longint'(signed'(value)));
+      listed = {listed, $sformatf(" %0d:%0d", ids[i], shown[i])};
+    end
+    sync.average(shown, ids, usable, spread_ok, o8, step);
+    sync.last_kept = kept;
+    if (usable && o8 != reported)
+      mismatch($sformatf(
+               "cycle %0d: SYNC_OFFSET %0d/256 ns, from the shown readings (id:ns)%s %0d/256 ns",
+               cycle,
+               reported,
+               listed,
+               o8
+               ));
   endtask
 
   task check_state(string when);
@@ -730,6 +780,8 @@ class hg_sync_tests;
       mismatch($sformatf("SYNC_SPREAD %0d, model %0d", value, sync.spread_closes));
     env.bus.read(RegSyncCloses, value);
     if (value != sync.closes) mismatch($sformatf("SYNC_CLOSES %0d, model %0d", value, sync.closes));
+    env.bus.read(RegSyncSteps, value);
+    if (value != sync.steps) mismatch($sformatf("SYNC_STEPS %0d, model %0d", value, sync.steps));
   endtask
 
   // reset values of the synchronization registers

@@ -2124,6 +2124,10 @@ class hg_test_runner;
         hg_edge_tests edges = new(tests);
         edges.run(name);
       end
+      "sync_eight_masters", "sync_lost_step", "time_increment": begin
+        hg_servo_tests servo = new(tests);
+        servo.run(name);
+      end
       default: tb_error($sformatf("unknown test %s", name));
     endcase
     report(name, tests);

@@ -1,0 +1,291 @@
+localparam bit [63:0] ResetIncrement = 64'h1_bd37_a6f5;
+
+class hg_servo_tests extends hg_sync_tests;
+  int unsigned kept_closes[7];
+  int          synchronized_at = -1;
+  int          bias_at = -1;
+  int          lost_at = -1;
+  int          stepped_at = -1;
+  longint      jump_step;
+  real         jump_error;
+  string       visited = "";
+
+  function new(hg_tests base);
+    super.new(base);
+  endfunction
+
+  task run(string name);
+    case (name)
+      "sync_eight_masters": run_sync_eight_masters();
+      "sync_lost_step": run_sync_lost_step();
+      "time_increment": run_time_increment();
+      default: tb_error($sformatf("unknown test %s", name));
+    endcase
+  endtask
+
+  // seven correct masters on ports 0 to 6, an arbitrary one on port 7
+  task add_eight_masters();
+    real ppm[7] = '{100.0, -100.0, 60.0, -35.0, 85.0, -70.0, 10.0};
+    real delay[7] = '{500.0, 1000.0, 2050.0, 777.0, 1500.0, 320.0, 1210.0};
+    hg_sync_master master;
+    for (int id = 0; id < 7; id++) begin
+      master = new(sync, id, id, 300 + id, ppm[id], delay[id], 1000 + 300 * id);
+      add_master(master);
+    end
+    master = new(sync, 7, 7, 307, -80.0, 640.0, 3200);
+    master.mode = MasterArbitrary;
+    add_master(master);
+  endtask
+
+  // Spread of the correct masters. The extremes are masters 2 and 3, and the others
+  // average to their midpoint, so the target holds while the sums of the average
+  // are large enough to expose a wrong reciprocal.
+  task run_masters(int phases[$], bit [7:0] masks[$], int spread_from, int bias_from);
+    longint cycle;
+    real spread[7] = '{-120.0, 80.0, -200.0, 200.0, 80.0, -40.0, 0.0};
+    int plan[$];
+
+    add_eight_masters();
+    start_switch_ahead();
+    enable_sync(cycle);
+    foreach (phases[p]) for (int i = 0; i < phases[p]; i++) plan.push_back(p);
+
+    for (int index = 0; index < plan.size(); index++) begin
+      int phase = plan[index];
+      bit judge = index >= 9 && (bias_from < 0 || phase < bias_from);
+      hg_sync_state_e previous = sync.state;
+      int unsigned steps_before = sync.steps;
+      longint unsigned ns;
+      longint unsigned late_ns;
+      realtime sampled;
+      realtime late_at;
+
+      if (phase == spread_from) foreach (spread[id]) sync.masters[id].bias_ns = spread[id];
+
+      // all correct masters a further 400 ns ahead
+      if (phase == bias_from && bias_at < 0) begin
+        if (sync.state != SyncSynchronized)
+          tb_error($sformatf("state %s before the masters were biased", sync.state.name()));
+        foreach (spread[id]) sync.masters[id].bias_ns = spread[id] + 400.0;
+        bias_at = index;
+      end
+      foreach (sync.masters[id]) sync.masters[id].active = masks[phase][id];
+      plan_cycle(cycle);
+      wait_phase(cycle, 6500.0);
+      sample_target(judge, ns, sampled);
+      wait_phase(cycle, 40000.0);
+      judge_cycle(cycle, ns, sampled, 1'b1);
+      sample_target(judge, late_ns, late_at);
+      if (sync.last_kept > 0) kept_closes[sync.last_kept]++;
+
+      if (sync.state != previous) visited = {visited, $sformatf(" %0d:%s", index, sync.state.name())};
+      if (sync.state == SyncSynchronized && synchronized_at < 0) synchronized_at = index;
+      if (previous == SyncSynchronized && sync.state == SyncLost) lost_at = index;
+
+      // the close that leaves LOST moves the time by its step on top of the held rate
+      if (previous == SyncLost && sync.state == SyncIntegrating) begin
+        real increment = (real'(ResetIncrement) + real'(sync.rate)) / 4294967296.0;
+        real expected = (late_at - sampled) / env.model.core_period * increment
+            + real'(sync.last_step);
+        stepped_at = index;
+        jump_step  = sync.last_step;
+        jump_error = real'(longint'(late_ns - ns)) - expected;
+        if (sync.steps != steps_before + 1 || jump_step == 0)
+          tb_error("the close that left LOST made no step");
+        if (jump_error > 4.0 || jump_error < -4.0)
+          mismatch($sformatf(
+                   "time moved by %0d ns across the close that left LOST, expected %.1f ns with a step of %0d ns",
+                   longint'(late_ns - ns),
+                   expected,
+                   jump_step
+                   ));
+      end
+      cycle++;
+    end
+    check_sync_counters();
+    tests.finish_and_check('{300, 301, 302, 303, 304, 305, 306, 307});
+  endtask
+
+  task run_sync_eight_masters();
+    run_masters('{10, 3, 3}, '{8'hff, 8'h3f, 8'h7f}, 1, -1);
+    if (synchronized_at < 0 || synchronized_at >= 9) tb_error("not SYNCHRONIZED by the tenth close");
+    for (int kept = 4; kept <= 6; kept++)
+      if (kept_closes[kept] == 0) tb_error($sformatf("no usable close kept %0d readings", kept));
+    tests.results = $sformatf(
+        {
+          "8 masters (one arbitrary) for 10 cycles, 6 and 7 correct ones spread over 400 ns for 3 ",
+          "each; usable closes keeping 3/4/5/6 readings %0d/%0d/%0d/%0d; state changes at close%s; ",
+          "%0d steps; from cycle 10 on %0d samples, worst offset %.1f ns (bound 20)"
+        },
+        kept_closes[3],
+        kept_closes[4],
+        kept_closes[5],
+        kept_closes[6],
+        visited,
+        sync.steps,
+        target_samples,
+        worst_offset
+    );
+  endtask
+
+  task run_sync_lost_step();
+    run_masters('{6, 5}, '{8'hff, 8'hff}, 1, 1);
+    if (lost_at != bias_at + int'(sync.loss_cycles) - 1 || stepped_at != lost_at + 1)
+      tb_error($sformatf(
+               "biased from close %0d: LOST at %0d and stepped at %0d, expected LOST after %0d closes",
+               bias_at,
+               lost_at,
+               stepped_at,
+               sync.loss_cycles
+               ));
+    tests.results = $sformatf(
+        {
+          "8 masters (one arbitrary), the correct ones spread and 400 ns ahead from close %0d; ",
+          "state changes at close%s; %0d steps, the one leaving LOST %0d ns with %.1f ns error"
+        },
+        bias_at,
+        visited,
+        sync.steps,
+        jump_step,
+        jump_error
+    );
+  endtask
+
+  // synchronized time with its fraction, latched in the cycle the read is performed
+  task read_time_fraction(output bit [95:0] value, output realtime sampled);
+    bit [31:0] low;
+    bit [31:0] high;
+    bit [31:0] fraction;
+    env.bus.read(RegTimeNsLo, low);
+    sampled = env.bus.last_address_time + env.model.core_period;
+    env.bus.read(RegTimeNsHi, high);
+    env.bus.read(RegTimeFrac, fraction);
+    value = {high, low, fraction};
+  endtask
+
+  // The advance between two reads is exactly one increment per core cycle. The
+  // first read waits 1 us after the last write, because no latency is given for a
+  // new increment to reach the time base.
+  task check_rate(bit [63:0] increment, string when);
+    bit [95:0] first;
+    bit [95:0] last;
+    realtime first_at;
+    realtime last_at;
+    longint cycles;
+    bit [95:0] expected;
+    #(1000000.0);
+    read_time_fraction(first, first_at);
+    #(20000000.0);
+    read_time_fraction(last, last_at);
+    cycles = longint'((last_at - first_at) / env.model.core_period);
+    expected = 96'(cycles) * 96'(increment);
+    if (last - first != expected)
+      mismatch($sformatf(
+               "%s: time advanced by 0x%0h in %0d core cycles, expected 0x%0h (increment 0x%0h)",
+               when,
+               last - first,
+               cycles,
+               expected,
+               increment
+               ));
+  endtask
+
+  task write_increment(bit [63:0] increment);
+    bit [31:0] value;
+    env.bus.write(RegIncrementFrac, increment[31:0]);
+    env.bus.write(RegIncrementNs, increment[63:32]);
+    env.bus.read(RegIncrementFrac, value);
+    if (value != increment[31:0]) mismatch($sformatf("INCREMENT_FRAC reads 0x%08x", value));
+    env.bus.read(RegIncrementNs, value);
+    if (value != increment[63:32]) mismatch($sformatf("INCREMENT_NS reads 0x%08x", value));
+  endtask
+
+  // one frame into every port, the stamps against the time at the start characters
+  task check_stamps(bit [63:0] increment, int round, inout real lowest, inout real highest);
+    bit [95:0] origin;
+    realtime origin_at;
+    hg_frame frames[8];
+    read_time_fraction(origin, origin_at);
+    for (int port = 0; port < 8; port++) begin
+      frames[port] = env.make_frame(stream_mac(100 + (port + 3) % 8), port, 60 + 91 * round + 13 * port);
+      frames[port].force_lane = (round + port) % 2 == 0 ? 0 : 4;
+      env.drivers[port].send(frames[port]);
+    end
+    #(3000000.0);
+    for (int port = 0; port < 8; port++) begin
+      longint unsigned arrival;
+      real expected;
+      real error;
+      env.api.read_arrival(port, arrival);
+      expected = real'(origin[95:32]) + real'(origin[31:0]) / 4294967296.0
+          + (frames[port].start_time - origin_at) / env.model.core_period
+          * real'(increment) / 4294967296.0;
+      error = real'(arrival) - expected;
+      if (error < lowest) lowest = error;
+      if (error > highest) highest = error;
+
+      // 5.2 ns stamp error, and the register holds whole ns
+      if (error > 5.2 + 1.0 || error < -5.2 - 1.0)
+        mismatch($sformatf(
+                 "increment 0x%0h, port %0d lane %0d: arrival %0d ns, start character at %.2f ns",
+                 increment,
+                 port,
+                 frames[port].start_lane,
+                 arrival,
+                 expected
+                 ));
+    end
+  endtask
+
+  task run_time_increment();
+    real ppm[8] = '{-100.0, -60.0, -20.0, 0.0, 20.0, 50.0, 80.0, 100.0};
+    bit [63:0] faster = 64'h1_c000_0000;
+    bit [63:0] slower = 64'h1_b851_eb85;
+    bit [63:0] whole = 64'h2_0000_0000;
+    real lowest = 1.0e9;
+    real highest = -1.0e9;
+    bit [31:0] value;
+
+    foreach (rx_vif[port]) rx_vif[port].period = 6400.0 * (1.0 + ppm[port] * 1.0e-6);
+    tests.add_port_streams();
+    env.api.calibrate_time();
+    env.bus.read(RegIncrementFrac, value);
+    if (value != ResetIncrement[31:0]) mismatch($sformatf("INCREMENT_FRAC 0x%08x after reset", value));
+    env.bus.read(RegIncrementNs, value);
+    if (value != ResetIncrement[63:32]) mismatch($sformatf("INCREMENT_NS 0x%08x after reset", value));
+    check_rate(ResetIncrement, "reset increment");
+
+    // a fraction alone is staged until INCREMENT_NS is written
+    env.bus.write(RegIncrementFrac, faster[31:0]);
+    env.bus.read(RegIncrementFrac, value);
+    if (value != faster[31:0]) mismatch($sformatf("staged INCREMENT_FRAC reads 0x%08x", value));
+    check_rate(ResetIncrement, "fraction staged");
+    env.bus.write(RegIncrementNs, faster[63:32]);
+    check_rate(faster, "1.75 ns");
+    check_stamps(faster, 0, lowest, highest);
+
+    write_increment(slower);
+    check_rate(slower, "1.72 ns");
+    check_stamps(slower, 1, lowest, highest);
+    write_increment(whole);
+    check_rate(whole, "2 ns");
+
+    // back to the reset increment
+    write_increment(ResetIncrement);
+    check_rate(ResetIncrement, "restored");
+    check_stamps(ResetIncrement, 2, lowest, highest);
+    tests.finish_and_check('{100, 101, 102, 103, 104, 105, 106, 107});
+    tests.results = $sformatf(
+        {
+          "rate exact over 20 us at 0x%0h (reset, and with a staged fraction), 0x%0h, 0x%0h, ",
+          "0x%0h and restored; 24 stamps at three increments, error %.2f to %.2f ns (bound 6.2)"
+        },
+        ResetIncrement,
+        faster,
+        slower,
+        whole,
+        lowest,
+        highest
+    );
+  endtask
+endclass
