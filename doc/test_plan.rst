@@ -420,9 +420,10 @@ back is on the wire.
      - The eight masters of ``sync_eight_masters`` until ``SYNCHRONIZED``,
        then the correct ones spread and moved 400 ns ahead, so that
        ``LOSS_CYCLES`` usable but bad closes lead to ``LOST`` with the rate
-       held. The next close makes one step, counted in ``SYNC_STEPS``, and
-       the time read before and after that close differs by the step plus
-       the held rate within 4 ns.
+       held. The next close makes one step, counted in ``SYNC_STEPS``. At
+       every close of this test and of ``sync_eight_masters``, the time read
+       before and after the close differs by the step of the close, or by
+       none, plus the rate before and after it, within 4 ns.
    * - ``time_increment``
      - ``INCREMENT_FRAC`` alone is staged and changes nothing until
        ``INCREMENT_NS`` is written. At the reset increment, 1.75 ns, about
@@ -430,9 +431,9 @@ back is on the wire.
        20 us apart advance by exactly the increment times the core cycles.
        The first read comes 1 us after the write, because the specification
        gives no latency for a new increment.
-       At three of them a frame into every port, on lanes 0 and 4, is stamped
-       within 6.2 ns of its start character (5.2 ns and the whole-ns
-       register).
+       At three of them a frame into every port, on lanes 0 and 4 and 10 us
+       after a time read, is stamped within 6.2 ns of its start character
+       (5.2 ns and the whole-ns register).
 
 Unit testbenches and proofs
 ---------------------------

@@ -55,6 +55,7 @@ class hg_servo_tests extends hg_sync_tests;
       bit judge = index >= 9 && (bias_from < 0 || phase < bias_from);
       hg_sync_state_e previous = sync.state;
       int unsigned steps_before = sync.steps;
+      longint rate_prior = sync.rate;
       longint unsigned ns;
       longint unsigned late_ns;
       realtime sampled;
@@ -82,23 +83,33 @@ class hg_servo_tests extends hg_sync_tests;
       if (sync.state == SyncSynchronized && synchronized_at < 0) synchronized_at = index;
       if (previous == SyncSynchronized && sync.state == SyncLost) lost_at = index;
 
-      // the close that leaves LOST moves the time by its step on top of the held rate
-      if (previous == SyncLost && sync.state == SyncIntegrating) begin
-        real increment = (real'(ResetIncrement) + real'(sync.rate)) / 4294967296.0;
-        real expected = (late_at - sampled) / env.model.core_period * increment
-            + real'(sync.last_step);
-        stepped_at = index;
-        jump_step  = sync.last_step;
-        jump_error = real'(longint'(late_ns - ns)) - expected;
-        if (sync.steps != steps_before + 1 || jump_step == 0)
-          tb_error("the close that left LOST made no step");
-        if (jump_error > 4.0 || jump_error < -4.0)
+      // The time moves across the close by its step alone, on top of the rate before
+      // and after the close. The close falls at the first point c x L + D after the
+      // early sample.
+      begin
+        longint unsigned close_ns = ((ns - sync.close_delay) / sync.cycle_len + 1) * sync.cycle_len
+            + sync.close_delay;
+        real rate_before = (real'(ResetIncrement) + real'(rate_prior)) / 4294967296.0;
+        real rate_after = (real'(ResetIncrement) + real'(sync.rate)) / 4294967296.0;
+        real cycles = (late_at - sampled) / env.model.core_period;
+        real expected = real'(close_ns - ns)
+            + (cycles - real'(close_ns - ns) / rate_before) * rate_after + real'(sync.last_step);
+        real error = real'(longint'(late_ns - ns)) - expected;
+        if (error > 4.0 || error < -4.0)
           mismatch($sformatf(
-                   "time moved by %0d ns across the close that left LOST, expected %.1f ns with a step of %0d ns",
+                   "cycle %0d: time moved by %0d ns across the close, expected %.1f ns with a step of %0d ns",
+                   cycle,
                    longint'(late_ns - ns),
                    expected,
-                   jump_step
+                   sync.last_step
                    ));
+        if (previous == SyncLost && sync.state == SyncIntegrating) begin
+          stepped_at = index;
+          jump_step  = sync.last_step;
+          jump_error = error;
+          if (sync.steps != steps_before + 1 || jump_step == 0)
+            tb_error("the close that left LOST made no step");
+        end
       end
       cycle++;
     end
@@ -200,7 +211,8 @@ class hg_servo_tests extends hg_sync_tests;
     if (value != increment[63:32]) mismatch($sformatf("INCREMENT_NS reads 0x%08x", value));
   endtask
 
-  // one frame into every port, the stamps against the time at the start characters
+  // stamps of one frame per port, sent 10 us after a time read so that they depend
+  // on the increment
   task check_stamps(bit [63:0] increment, int round, inout real lowest, inout real highest);
     bit [95:0] origin;
     realtime origin_at;
@@ -209,9 +221,10 @@ class hg_servo_tests extends hg_sync_tests;
     for (int port = 0; port < 8; port++) begin
       frames[port] = env.make_frame(stream_mac(100 + (port + 3) % 8), port, 60 + 91 * round + 13 * port);
       frames[port].force_lane = (round + port) % 2 == 0 ? 0 : 4;
+      frames[port].not_before = origin_at + 10000000.0 + real'(port) * 300000.0;
       env.drivers[port].send(frames[port]);
     end
-    #(3000000.0);
+    #(origin_at + 15000000.0 - $realtime);
     for (int port = 0; port < 8; port++) begin
       longint unsigned arrival;
       real expected;
