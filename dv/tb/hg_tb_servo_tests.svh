@@ -61,7 +61,8 @@ class hg_servo_tests extends hg_sync_tests;
       realtime sampled;
       realtime late_at;
 
-      if (phase == spread_from) foreach (spread[id]) sync.masters[id].bias_ns = spread[id];
+      if (phase == spread_from && plan[index-1] != phase)
+        foreach (spread[id]) sync.masters[id].bias_ns = spread[id];
 
       // all correct masters a further 400 ns ahead
       if (phase == bias_from && bias_at < 0) begin
@@ -140,7 +141,7 @@ class hg_servo_tests extends hg_sync_tests;
   endtask
 
   task run_sync_lost_step();
-    run_masters('{6, 5}, '{8'hff, 8'hff}, 1, 1);
+    run_masters('{6, 4}, '{8'hff, 8'hff}, 1, 1);
     if (lost_at != bias_at + int'(sync.loss_cycles) - 1 || stepped_at != lost_at + 1)
       tb_error($sformatf(
                "biased from close %0d: LOST at %0d and stepped at %0d, expected LOST after %0d closes",
