@@ -221,7 +221,7 @@ module hg_sync_average
   mean_t                                    rounded_q;
 
   always_ff @(posedge clk_i) begin
-    if (state_q == AVERAGE_REFERENCE) begin
+    if (state_q == AVERAGE_DIFFERENCES) begin
       factor_q <= reciprocal(kept_count_q);
     end
     if (state_q == AVERAGE_MULTIPLY) begin
@@ -360,6 +360,8 @@ module hg_sync_average
   `HG_ASSERT(a_start_when_idle, clk_i, rst_ni, start_i |-> state_q == AVERAGE_IDLE)
   `HG_ASSERT(a_snapshot_stable, clk_i, rst_ni, state_q != AVERAGE_IDLE && !start_i |-> $stable
                                                (reading_i))
+  `HG_ASSERT(a_factor_of_kept, clk_i, rst_ni,
+            state_q == AVERAGE_MULTIPLY |-> factor_q == reciprocal(population(kept_q)))
   `HG_INVARIANT(a_two_dropped, clk_i, rst_ni,
                 state_q != AVERAGE_DIFFERENCES || count_q < 4'd4 || lowest_q != highest_q)
 
