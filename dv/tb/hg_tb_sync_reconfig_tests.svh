@@ -1,5 +1,3 @@
-localparam bit [15:0] RegSyncSteps = 16'h0b6c;
-
 // TT dispatch and commits while sync masters drive the servo
 class hg_sync_reconfig_tests extends hg_reconfig_tests;
   hg_sync_tests masters;
