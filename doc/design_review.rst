@@ -401,3 +401,15 @@ and medium for a missed budget or target.
        The reserved charge clamp has no such check.
      - Every top-level test, and ``queue_ecc_double_fault`` with the
        limits allowed.
+   * - R6-1
+     - The fault-tolerant average scaled the sum of each close by the
+       reciprocal of the previous close's kept count, and the first close
+       after reset by zero. While the readings lay within a few ns of each
+       other the offset stayed inside the model's 8 ns tolerance, so only a
+       change in the number of masters showed the error.
+     - high
+     - The reciprocal is taken after the kept count is registered, and
+       assertion ``a_factor_of_kept`` ties it to the kept readings.
+     - Every sync test recomputes ``SYNC_OFFSET`` exactly from the readings
+       in ``SYNC_MASTER_OFFSET``. ``sync_eight_masters`` keeps four, five
+       and six readings in turn.
