@@ -125,25 +125,20 @@ same for the whole run.
 
 | Target | What it does | Wall time in `make ci` | CPU time |
 |---|---|---|---|
-| `make lint` | Verilator `-Wall` and slang on `hg_top` | 0:31 | 0:31 |
-| `make elab` | Yosys reads the design and rejects latches, loops and bad nets | 1:31 | 1:41 |
+| `make lint` | Verilator `-Wall` and slang on `hg_top` | 0:41 | 0:30 |
+| `make elab` | Yosys reads the design and rejects latches, loops and bad nets | 1:46 | 1:32 |
 | `make test` | Unit testbenches and every top-level test | in `make ci` taken from the coverage run | |
-| `make coverage` | Line and branch coverage of `rtl/` over every test, and the test plan's cover points; in `make ci` also the test verdicts | 97:44 | 111:22 |
-| `make formal` | SymbiYosys proofs, 17 tasks | 0:02 to 8:27 per task | 39:00 in all |
-| `make mutants` | Planted one-line faults, each run against its test | 47:21 | 46:53 |
+| `make coverage` | Line and branch coverage of `rtl/` over every test, and the test plan's cover points; in `make ci` also the test verdicts | 43:33 | 115:53 |
+| `make formal` | SymbiYosys proofs, 17 tasks | 0:02 to 7:28 per task | 30:05 in all |
+| `make mutants` | Planted one-line faults, each run against its test | 27:19 | 33:17 |
 | `make test-long` | The long throughput runs, outside CI | | about 17 and 8 minutes |
 | `make synth`, `make synth-unit UNIT=<unit>`, `make pnr`, `make gl-synth`, `make gl` (`make gl-reset` and `make gl-forwarding`), `make gl-rtl` | Synthesis and timing, layout and gate-level tests (see `syn/README.md`) | outside CI | |
 
-The times are from `bash .ci/run` with an empty `HOME` and `CI_JOBS=2`,
-pinned to two cores of an 8-core machine whose other cores ran a
-whole-design synthesis and test runs. The run took 1:42:03 of wall time, of
-which `make ci` took 1:41:57, and 199.5 CPU minutes (user and system). It ran
-on the sources of this version before the last change to the buffer checker
-of the testbench, which adds two assertions. `make test` passed on the final
-sources (45 top-level tests and every unit testbench, 25 minutes with four
-jobs). With `CI_JOBS` at 2, the coverage run and the mutants share make's
-job slots without both waiting on an empty token pipe, which stopped an
-earlier two-core run.
+The times are from `bash .ci/run` with an empty `HOME` and `CI_JOBS=5` on
+the final sources, on an 8-core machine that also ran two layouts. The run
+took 43:42 of wall time and 181.3 CPU minutes (user and system), and ran 52
+top-level tests and 11 unit testbench configurations. The two-core run is
+described under Known issues.
 
 ## Measured results
 
@@ -155,6 +150,7 @@ corner. Targets are the requirements'.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | TT start at the XGMII against its scheduled time, 2,984 TT frames on all ports with BE at line rate, core clock 100 ppm off | within 6.4 ns | -4.71 to +0.73 ns | `make test-tt_accuracy` |
+| TT start at the XGMII with the sync servo correcting rate, four masters and one faulty, core clock 90 ppm off, commits while synchronized, one with a master lost and one with a step held | within 6.4 ns; the commits activate as written | -4.23 to +0.62 ns over 73 TT frames; 4 activations at their cycle, 58 frames of shared streams sent, 0 lost | `make test-sync_reconfig` |
 | Switch time against the correct masters' midpoint from the tenth 50 us integration cycle, four masters at up to 100 ppm and one faulty | within 20 ns | worst -5.9 ns over 110 cycles | `make test-sync_target` |
 | Reconfiguration, 20 commits among three schedules under full load | no TT frame of a shared stream lost, duplicated or outside its window | 308 frames of shared streams sent, 0 lost, 0 unexpected, 0 away from their entry time; 14,090 BE frames offered, 13,965 forwarded | `make test-reconfig_target` |
 | Best-effort loss at full load, random 64 to 1,518-byte frames | none lost | 0 of 1,734 frames lost, 9.69 to 9.80 Gb/s per port, peak occupancy 246 cells (`FREE_CELLS_MIN`) | `make test-throughput_random` |
@@ -166,7 +162,7 @@ corner. Targets are the requirements'.
 | Residence time added to forwarded sync frames under load, time set while queued | within 6.4 ns | worst 2.65 ns | `make test-sync_residence` |
 | Core clock, post-synthesis, per unit | 575 MHz | each of the eleven units synthesized alone meets setup at the slow corner, least slack +32 ps (table in `syn/README.md`) | `make synth-unit UNIT=...` |
 | Planted one-line faults caught | 30, at most two waived | 43 rows: 39 killed, 2 proved equivalent (M07 by eqy, M05 at its outputs by a miter), 2 waived | `make mutants` |
-| RTL lines and branches run by all tests, and the test plan's cover points | 90% of lines and of branches, every cover point | 98.5% of lines, 97.8% of branches, 42 of 42 cover points | `make coverage` |
+| RTL lines and branches run by all tests, and the test plan's cover points | 90% of lines and of branches, every cover point | 98.6% of lines, 97.8% of branches, 42 of 42 cover points | `make coverage` |
 
 Proofs from `make formal` (SymbiYosys), each at the reduced size given in
 its `.sby` file, one make target per task (`make formal-<task>`). Every task
@@ -201,8 +197,8 @@ at the slow corner, and some units have not passed layout.
 |---|---|---|
 | Whole design synthesized and timed at full size | fails setup at the slow corner by 388.9 ps after pre-placement buffering, on the sources before the one-hot held-cell selects (1,167,890 cells, 836,501 um2); hold fails by 20.8 ps at the fast corner at output ports; not run on the current sources | `make synth` |
 | Units synthesized alone at full size | each of the eleven units synthesized alone meets setup at the slow corner, the least slack +32 ps (`hg_egress_lane`); `hg_scrubber` and `hg_host_port` are synthesized only by their layouts | `make synth-unit UNIT=...` |
-| Layout of `hg_scrubber`, `hg_host_port`, `hg_time_base` | each passes: every net routed, 0 router DRC violations, no negative setup or hold slack at either corner (table in `syn/README.md`) | `make pnr-unit UNIT=...` |
-| Layout of the other ten units | not passed on the current constraints (table in `syn/README.md`) | `make pnr` |
+| Layout of `hg_scrubber`, `hg_host_port`, `hg_mac`, `hg_time_base`, `hg_reconfig` | each passes: every net routed, 0 router DRC violations, no negative setup or hold slack at either corner (table in `syn/README.md`) | `make pnr-unit UNIT=...` |
+| Layout of the other eight units | not run on the current sources and constraints (table in `syn/README.md`) | `make pnr` |
 | Reduced netlist started from X in Icarus leaves reset with every control output known | passes on the current RTL, `READY` at core cycle 542 | `make gl-reset` |
 | Reduced netlist passes the gate-level forwarding test | passes on the current RTL, 5 of 5 frames in 1,660 core cycles | `make gl-forwarding` |
 | The same two tests on the RTL at the reduced sizes | both pass, `READY` at core cycle 542, 5 of 5 frames | `make gl-rtl` |
@@ -223,16 +219,18 @@ negative slack. The reduced netlist of the gate-level targets has two ports,
 | Item | Reason |
 |---|---|
 | `make synth` on the whole design | Not closed after two attempts. The better run, on older sources, failed setup at the slow corner by 188.8 ps at a path that has since been fixed. The second, on the sources before the one-hot held-cell selects, synthesized the whole design at production size to 1,167,890 cells and 2,571 register files (836,501 um2) in 3 h 48 min with a peak of 8.6 GB, and failed setup by 388.9 ps (total -1,475.4 ns) and hold at the fast corner by 20.8 ps at output ports. Its three worst setup paths ran from the registered queue select of queue port 0 to its per-queue, per-ingress-port held-cell counts through a chain of some thirty fanout buffers, and the report does not list the paths behind them. Each held-cell counter now adds and subtracts under its own registered one-hot select, and the queue port (+338.1 ps) and queue manager (+186.7 ps) synthesized alone meet setup, but the whole design has not been synthesized again. A miter of the queue port before and after that change, run outside the repository at production size, proved its outputs equal cycle for cycle by k-induction, with both copies reading one model of the link RAM and their unreset registers starting equal. |
-| `make pnr` | Not passed. `hg_scrubber`, `hg_host_port` and `hg_time_base` pass. `hg_mac` is laid out again with a hold repair margin, after its first layout failed hold at the fast corner by 2.9 ps at two output ports. The units whose row in the layout table reads not run have not been laid out on the current constraints, because each takes one to three hours and only two fit in memory at once. `hg_egress_lane` is laid out at 64 dispatch entries, so no layout covers the dispatch table at its full 1,024 entries. |
+| `make pnr` | Not passed. `hg_scrubber`, `hg_host_port`, `hg_mac`, `hg_time_base` and `hg_reconfig` pass. `hg_mac` passes with a hold repair margin, after a layout without it failed hold at the fast corner by 2.9 ps at two output ports. The eight units whose row in the layout table reads not run have not been laid out on the current sources and constraints, because each takes one to three hours and only two fit in memory at once. The detailed routing of `hg_ingress_port` held 12.6 GB early in its first pass beside another routing and was stopped, so it needs the machine to itself. `hg_egress_lane` is laid out at 64 dispatch entries, so no layout covers the dispatch table at its full 1,024 entries. |
 | Gate-level tests | The top-level testbench of `dv/tb` needs eight ports and is not run on a netlist. The reduced netlist runs only `make gl-reset` and `make gl-forwarding`, without delays. |
 | Hold at output ports | -26 ps in `hg_mac` (88 endpoints: `rx_count_gray_o`, `xgmii_txd_o`, `xgmii_txc_o`) on flops that drive an output port directly, after synthesis with ideal clocks. The output delays count from the clock's arrival at a flop of the unit, so in layout these ports need about 64 ps of path after their flop, which hold repair adds. |
 | Queue discard double fault | A multicast frame whose copies are discarded in two queues, by two independent uncorrectable queue link errors while it is queued on both, is counted by both discards. `LOST_CELLS` then reads up to that frame's cells too high while other frames are in use, and the admission charge of its ingress port and class up to as many cells too low. Both are exact again once the buffer drains. The limits are specified under Queue link errors and checked by `queue_ecc_double_fault`. |
-| CI time on two cores | `bash .ci/run` with `CI_JOBS=2` on two pinned cores took 1:42:03, above the 105 minutes aimed at and inside the two-hour limit by 18 minutes, with 199.5 CPU minutes (coverage run 111.4, mutants 46.9, proof tasks 39.0). An earlier run on the sources before this version's new tests took 93:45. The mutant rows now run on the small unit configurations where those kill them, which saved about 4 CPU minutes. Since that run, top-level mutant runs end at their first error (`+STOP_ON_ERROR`). `make mutants` alone with `CI_JOBS=3`, pinned to six cores of the shared 8-core machine, took 47.1 CPU minutes without the option and 34.2 with it, and every row kept its verdict. Its top-level runs took 28.8 minutes of wall time without it and 13.1 with it. M13, M16 and M45 still run most of their tests, because those find the fault only near their end. The two-core run above has not been repeated with the option. `reconfig_races` now takes about 4 minutes, three times as long as before. |
+| CI time on two cores | `bash .ci/run` with `CI_JOBS=2` on two pinned cores was last measured on older sources, which ran 45 top-level tests with every test of a mutant row run to its end: 1:42:03, inside the two-hour limit by 18 minutes, with 199.5 CPU minutes. The final sources take 181.3 CPU minutes in `make ci` (coverage run 115.9, mutants 33.3, proof tasks 30.1), because top-level mutant runs now end at their first error (`+STOP_ON_ERROR`) and despite seven more top-level tests, so a two-core run should take about 95 minutes, but it was not measured, because the machine ran layouts and test builds beside it. |
 | Bounded proofs | Buffer conservation passes to depth 32, the cuckoo move check to depth 28 (one insertion with a four-move path), the TT overlap check to depth 28 in the general environment and to depth 32 in a narrowed one (whole scenario reached at step 31), the TT slot checks to depth 18 and 16. Only the guard arithmetic and the epoch properties are proved by k-induction. The overlap check failed its induction step from unreachable states in which the walker's cursor lags time by many cycles, abc pdr ran 10 minutes undecided, and the buffer, cuckoo and slot proofs would need invariants over their RAMs that are not written. Each `.sby` file gives its reason. |
 | Lower-class frames across a step | Frames committed while the cycle position is invalid after a step, a time set or a cycle length change are not guarded, so an entry up to about 7.4 us after the position becomes valid can start late (counted `LATE_LAUNCH`; a sync frame is then cut, as `sync_late_launch` shows). After a time set, or while the rate is corrected, the guard can be up to 1 ns stricter than its written rule (specified). |
+| Second close after a negative step | The close points are worked out again from the time after a step. A step back by more than the time between the close and the step taking effect (seen with -71 and -115 ns) closes the same collection a second time, empty, counted in `SYNC_CLOSES` and `SYNC_SHORT` and as one bad close. The specification does not give that delay, the reference model does not predict the extra close, and `sync_lost_step` avoids negative steps. In `SYNCHRONIZED` the servo never steps, so only coldstart, integration and loss are affected. |
+| Increment latency | The specification gives no latency for a new `INCREMENT_NS`. In `time_increment` the old increment was still in use for 3 core cycles after the first time read that followed the write response, and the test waits 1 us after a write. |
 | Late entries more than a cycle behind | An entry handled more than one cluster cycle after its time gets a launch time a whole number of cycles after its entry time. The frame still leaves at once and is counted late. |
 | Cycle timing not all observable | `reconfig_races` and `cycle_timing` test at exact core cycles the commit point, the stream write window, the end of the retire interval, the step hold (h + 1 and h + 2), a held time set applied in b + 11, the controller's epoch flip in b + 3 (read back in b + 4 and b + 5) and the end of the entry write window. The consumers' view of the flip in b + 5 is not tested, because the flip leaves the bank of every cycle unchanged and shows nowhere outside `hg_top`. The first cycle of the entry write window (s - 1) is not tested either, because the schedule block serves one access at a time, so no later access can reach that cycle. |
-| Long throughput runs | `make test-long` (about 17 and 8 CPU minutes) is outside CI. It passed on the sources of this version before the last change to the buffer checker of the testbench. |
+| Long throughput runs | `make test-long` (about 17 and 8 CPU minutes) is outside CI. It last passed on sources before the one-hot held-cell selects of the queue ports and the fix of the sync average's reciprocal, and has not run since. |
 | Area | The ingress ports keep their time snapshots and the per-frame FIFOs under 1,024 bits in flops. Register files are most of the area: 1,088 in the queue manager and 836 in the buffer manager. The areas are those of the PDK's fake register-file views. The held-cell counts for queue link errors make one egress queue port 30,103 cells (`make synth-unit UNIT=hg_queue_port`). |
 | Mutants | Two survivors are waived with reasons in `dv/mutants/mutants.tsv`, the most the requirements allow. M06 (the receive cap flag) is believed equivalent: a two-copy simulation of frames of 9,190 to 9,250 bytes showed no output difference, and a miter proof by k-induction passed outside the repository, but the runner's own miter proof fails because the receiver's unreset data registers start different in the two copies. M43 (the walker's generation count on a reload) is not equivalent at the walker's outputs, and no test shows the difference. M39 and M40 are killed only by `sync_coldstart`. |
 | Coverage exclusions | Function bodies that return from inside an `if` or `case` are excluded, because Verilator 5.052 counts none of their arms, so misses inside them are hidden. |

@@ -142,7 +142,7 @@ with a peak of 8.6 GB.
 | `hg_reconfig` | 21,633 | 16 | 7,437 | +456 | +21 |
 | `hg_ingress_port` | 29,235 | 15 | 5,659 | +387 | +2 |
 | `hg_queue_port` | 30,103 | 64 | 21,581 | +338.1 | +2.2 |
-| `hg_sync` | 33,274 | 0 | 4,581 | +174 | +21 |
+| `hg_sync` | 33,273 | 0 | 4,581 | +173.9 | +21.1 |
 | `hg_policer` | 34,671 | 32 | 13,511 | +226 | +21 |
 | `hg_classifier` | 35,127 | 232 | 68,559 | +642 | +19 |
 | `hg_egress_lane` | 42,599 | 16 | 10,739 | +32 | +2 |
@@ -157,9 +157,9 @@ The hold figure of `hg_mac` is at flops that drive output ports directly.
 |---|---|---|---|---|---|---|---|---|
 | `hg_scrubber` | production | 827 | 100 | 938, 0 | 0 | +722.5 | +39.5 | pass |
 | `hg_host_port` | production | 1,149 | 143 | 1,212, 0 | 0 | +892.4 | +38.0 | pass |
-| `hg_mac` | production |  |  |  |  |  |  | not run |
+| `hg_mac` | production | 13,826 | 2,349 | 11,835, 0 | 0 | +885.5 | +10.3 | pass |
 | `hg_time_base` | production | 18,461 | 2,519 | 17,851, 0 | 0 | +270.0 | +16.4 | pass |
-| `hg_reconfig` | production |  |  |  |  |  |  | not run |
+| `hg_reconfig` | production | 27,072 | 7,916 | 26,918, 0 | 0 | +175.7 | +15.0 | pass |
 | `hg_ingress_port` | production, port 0 |  |  |  |  |  |  | not run |
 | `hg_sync` | production |  |  |  |  |  |  | not run |
 | `hg_policer` | production |  |  |  |  |  |  | not run |
