@@ -611,8 +611,8 @@ named by group and coverpoint, and each of its bins must be hit.
      - Hit when
    * - ``ingress.reason``
      - Every ingress counter reason is counted at least once, one bin per
-       reason from ``FORWARDED`` to ``RX_DROPPED``, the last from the MACs'
-       receive FIFO drops.
+       reason from ``FORWARDED`` to ``RX_DROPPED``, the last from the
+       receivers' drops before the core.
    * - ``egress.kind``
      - Every egress counter kind is counted at least once, one bin per kind
        from ``SENT`` to ``SYNC_LATE``, from the egress ports, the dispatchers
@@ -636,5 +636,8 @@ named by group and coverpoint, and each of its bins must be hit.
      - A released chain is spliced onto an empty free list.
    * - ``hg_mac_tx.c_underrun``
      - A transmit FIFO runs dry inside a frame.
+   * - ``hg_mac_tx.c_sync_late``
+     - A sync frame that would start late is replaced on the wire by its
+       start, preamble, SFD and an error character.
    * - ``hg_egress_port.c_sync_edited``
      - A sync frame leaves with its correction field edited.
