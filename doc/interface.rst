@@ -123,9 +123,11 @@ synchronously to its clock. The effects of each reset alone are:
        back at their reset values.
    * - tx
      - Every port's frame being transmitted is ended with an error character.
-       Frames that the egress ports dispatch while the transmitters are in
-       reset are discarded and counted as ``RESET_DROP``. Forwarding resumes
-       with the next frame after release.
+       From the first transmit clock edge in reset to the third edge after
+       ``rst_tx_ni`` is released, every lane of every port carries the error
+       character. Frames that the egress ports dispatch while the transmitters
+       are in reset are discarded and counted as ``RESET_DROP``. Forwarding
+       resumes with the next frame after release.
    * - rx n
      - A frame that port n was receiving is dropped and counted as
        ``TRUNCATED``. Frames arriving on port n during the reset are lost.
