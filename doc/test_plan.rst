@@ -424,6 +424,23 @@ back is on the wire.
        every close of this test and of ``sync_eight_masters``, the time read
        before and after the close differs by the step of the close, or by
        none, plus the rate before and after it, within 4 ns.
+   * - ``sync_negative_step``
+     - Four masters that send at their own time, with steps of either sign at
+       usable closes: masters 20 us behind at coldstart, 75 and 115 ns behind
+       and then ahead while integrating, 20 us behind at the close after
+       ``LOST`` (reached through a ``TIME_SET`` while ``SYNCHRONIZED``), 1 us
+       behind at coldstart, and 20 us ahead at coldstart after a ``TIME_SET``
+       with synchronization off. ``SYNC_WINDOW`` is 500 and ``SYNC_LIMITS``
+       0x0002_0103. Every master cycle is closed exactly once, so
+       ``SYNC_CLOSES`` rises by one between the frames of one cycle and the
+       next, and a collection that holds all four readings raises neither
+       ``SYNC_SHORT`` nor ``BAD``. The frames of a cycle join the collection
+       that is open in switch time when they arrive, so after the 20 us steps
+       back the next close has the number of the close that made the step.
+       The Integration cycles section does not yet state which close follows
+       a step back, so this rule is the test's own reading of it.
+       The state, ``SYNC_STEPS``, the rate and the time moved across each
+       close against the model, and every counter at the end.
    * - ``time_increment``
      - ``INCREMENT_FRAC`` alone is staged and changes nothing until
        ``INCREMENT_NS`` is written. At the reset increment, 1.75 ns, about

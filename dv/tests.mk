@@ -14,7 +14,8 @@ TESTS := forwarding registers buffer_exhaustion throughput_random throughput_mix
 	host_tkeep reset_tx_last_beat sync_target sync_faulty sync_coldstart sync_checks sync_residence \
 	tt_accuracy tt_guard tt_gap_drop tt_late_full_empty tt_window_wrap \
 	reconfig_target reconfig_corners reconfig_refusals reconfig_races reconfig_jumbo_commit schedule_start sync_late_launch sync_settings \
-	cycle_timing sync_reconfig cycle_one_second tt_window_edges sync_eight_masters sync_lost_step time_increment
+	cycle_timing sync_reconfig cycle_one_second tt_window_edges sync_eight_masters sync_lost_step time_increment \
+	sync_negative_step
 
 # about 17 and 8 CPU minutes, so they run by make test-long and not by make test
 LONG_TESTS := throughput_random_long throughput_mix_long
@@ -40,6 +41,7 @@ sync_checks_ARGS := +CORE_PPM=-60
 sync_residence_ARGS := +CORE_PPM=-100
 sync_eight_masters_ARGS := +CORE_PPM=-50
 sync_lost_step_ARGS := +CORE_PPM=30
+sync_negative_step_ARGS := +CORE_PPM=30
 
 # the servo corrects a core clock 90 ppm fast while the schedule runs
 sync_reconfig_ARGS := +CORE_PPM=-90

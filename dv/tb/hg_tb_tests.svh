@@ -2128,6 +2128,10 @@ class hg_test_runner;
         hg_servo_tests servo = new(tests);
         servo.run(name);
       end
+      "sync_negative_step": begin
+        hg_steps_tests steps = new(tests);
+        steps.run(name);
+      end
       default: tb_error($sformatf("unknown test %s", name));
     endcase
     report(name, tests);

@@ -1,0 +1,278 @@
+class hg_steps_tests extends hg_sync_tests;
+  int          base_offsets[$];
+  int          closes_extra;
+  int          shorts_extra;
+  int          closes_run;
+  real         worst_move;
+  string       visited = "";
+
+  function new(hg_tests base);
+    super.new(base);
+  endfunction
+
+  task run(string name);
+    case (name)
+      "sync_negative_step": run_sync_negative_step();
+      default: tb_error($sformatf("unknown test %s", name));
+    endcase
+  endtask
+
+  // Every master keeps its send point in its own time, so a master moved back by
+  // the bias sends later in true time.
+  function void set_bias(real bias);
+    foreach (sync.masters[i]) begin
+      sync.masters[i].bias_ns = bias;
+      sync.masters[i].send_offset_ns = base_offsets[i] - int'(bias);
+    end
+  endfunction
+
+  // switch time less true time
+  task switch_error(output real error);
+    longint unsigned ns;
+    realtime sampled;
+    env.api.read_time(ns, sampled);
+    error = real'(longint'(ns)) - sync.global_ns(sampled);
+  endtask
+
+  // The frames of master cycle m join the collection that is open in switch time
+  // when they arrive. A frame within 2 us of a close point is an error of the test.
+  task plan_frames(longint cycle, real error, output longint collection);
+    real length = real'(sync.cycle_len);
+    real delay = real'(sync.close_delay);
+    collection = -1;
+    foreach (sync.masters[i]) begin
+      hg_sync_master master = sync.masters[i];
+      hg_sync_frame frame;
+      real arrival = real'(cycle) * length + real'(master.send_offset_ns) + master.link_ns + 100.0
+          + error;
+      longint joined = longint'($floor((arrival - delay) / length)) + 1;
+      real to_close = real'(joined) * length + delay - arrival;
+      real from_close = arrival - (real'(joined - 1) * length + delay);
+      if (!master.active) continue;
+      if (to_close < 2000.0 || from_close < 2000.0)
+        tb_error($sformatf("cycle %0d: master %0d arrives %.0f ns from a close point", cycle,
+                           master.id, to_close < from_close ? to_close : from_close));
+      if (collection >= 0 && joined != collection)
+        tb_error($sformatf("cycle %0d: the masters' frames straddle a close", cycle));
+      collection = joined;
+      frame = make_sync(
+          stream_mac(master.stream), master.port, master.id, 32'(cycle), 64'h0, -1, -1, 72
+      );
+      frame.master = master;
+      frame.not_before = sync.time_at(real'(cycle) * length + real'(master.send_offset_ns));
+      cycle_frames[joined].push_back(frame);
+      env.drivers[master.port].send(frame);
+    end
+  endtask
+
+  // Each close that the model does not expect is reported once, and the later
+  // checks continue from the count read.
+  task check_closes(int unsigned expected, string when);
+    bit [31:0] value;
+    env.bus.read(RegSyncCloses, value);
+    if (value != expected + closes_extra) begin
+      mismatch($sformatf("%s: SYNC_CLOSES %0d, expected %0d", when, value - closes_extra, expected));
+      closes_extra = value - expected;
+    end
+  endtask
+
+  // One master cycle and the one close that must follow it. A negative tolerance
+  // skips the step check, and a negative state the state check.
+  task run_close(longint cycle, int expected, longint step_about, int tolerance, string label);
+    real error;
+    longint collection;
+    longint unsigned ns;
+    longint unsigned late_ns;
+    realtime sampled;
+    realtime late_at;
+    realtime close_at;
+    hg_sync_state_e previous = sync.state;
+    longint rate_prior = sync.rate;
+    int changes = sync.state_changes;
+    int unsigned shorts_before;
+    int accepted = 0;
+    int active = 0;
+    hg_sync_state_e planned = hg_sync_state_e'(expected < 0 ? 0 : expected);
+    bit [31:0] value;
+    string when = $sformatf("close %0d (%s)", closes_run, label);
+
+    switch_error(error);
+    plan_frames(cycle, error, collection);
+    close_at = sync.time_at(real'(collection) * real'(sync.cycle_len) + real'(sync.close_delay)
+                            - error);
+
+    // nothing closes between the last close and the frames of this cycle
+    wait_phase(cycle, 6500.0);
+    env.api.read_time(ns, sampled);
+    if (close_at - sampled < 1000000.0)
+      tb_error($sformatf("%s: the close falls before the early sample", when));
+    check_closes(sync.closes, {when, " before the close"});
+
+    env.bus.read(RegSyncCloses + 4, value);
+    shorts_before = value;
+    foreach (sync.accepted[id]) accepted -= int'(sync.accepted[id]);
+    foreach (sync.masters[i]) active += int'(sync.masters[i].active);
+
+    #(close_at + 5000000.0 - $realtime);
+    env.api.read_time(late_ns, late_at);
+    judge_cycle(collection, ns, sampled, 1'b1);
+    check_closes(sync.closes, when);
+    foreach (sync.accepted[id]) accepted += int'(sync.accepted[id]);
+
+    // a collection that holds every master's reading is never short
+    env.bus.read(RegSyncCloses + 4, value);
+    if (value != sync.short_closes + shorts_extra) begin
+      mismatch($sformatf("%s: SYNC_SHORT %0d, model %0d", when, value - shorts_extra,
+                         sync.short_closes));
+      shorts_extra = value - sync.short_closes;
+    end
+    if (accepted == active && value != shorts_before)
+      mismatch($sformatf("%s: SYNC_SHORT rose from %0d to %0d with all %0d readings accepted",
+                         when, shorts_before, value, active));
+    check_irq(changes, when);
+
+    // the time moves across the close by the step and by the rates before and after it
+    begin
+      longint unsigned close_ns = 64'(collection * sync.cycle_len + sync.close_delay);
+      real rate_before = (real'(ResetIncrement) + real'(rate_prior)) / 4294967296.0;
+      real rate_after = (real'(ResetIncrement) + real'(sync.rate)) / 4294967296.0;
+      real cycles = (late_at - sampled) / env.model.core_period;
+      real expected_move = real'(close_ns - ns)
+          + (cycles - real'(close_ns - ns) / rate_before) * rate_after + real'(sync.last_step);
+      real move_error = real'(longint'(late_ns - ns)) - expected_move;
+      if ((move_error < 0 ? -move_error : move_error) > (worst_move < 0 ? -worst_move : worst_move))
+        worst_move = move_error;
+      if (move_error > 4.0 || move_error < -4.0)
+        mismatch($sformatf(
+                 "%s: time moved by %0d ns across the close, expected %.1f ns with a step of %0d ns",
+                 when,
+                 longint'(late_ns - ns),
+                 expected_move,
+                 sync.last_step
+                 ));
+    end
+
+    // the scenario itself
+    if (expected >= 0 && sync.state != planned)
+      tb_error($sformatf("%s: state %s, planned %s", when, sync.state.name(), planned.name()));
+    if (tolerance >= 0 && (sync.last_step - step_about > tolerance
+                           || step_about - sync.last_step > tolerance))
+      tb_error($sformatf("%s: step %0d ns, planned about %0d ns", when, sync.last_step, step_about));
+
+    visited = {visited, $sformatf(" %s/%0d", sync.state.name(), sync.last_step)};
+    if (previous != sync.state) visited = {visited, "*"};
+    cycle_frames.delete(collection);
+    closes_run++;
+  endtask
+
+  // off at 20 us into the last master cycle, an optional set at 25 us, on at 40 us
+  task restart(longint cycle, longint shift);
+    longint unsigned ns;
+    realtime sampled;
+    int changes = sync.state_changes;
+    wait_phase(cycle, 20000.0);
+    env.bus.write(RegControl, 32'h0);
+    sync.disable_sync();
+    check_state("after SYNC_ENABLE was cleared");
+    check_irq(changes, "after SYNC_ENABLE was cleared");
+    if (shift != 0) begin
+      wait_phase(cycle, 25000.0);
+      env.api.read_time(ns, sampled);
+      set_time(64'(longint'(ns) + shift));
+      #(20.0 * env.model.core_period);
+      env.api.calibrate_time();
+    end
+    wait_phase(cycle, 40000.0);
+    env.bus.write(RegControl, 32'h1);
+    sync.enabled = 1'b1;
+  endtask
+
+  task run_sync_negative_step();
+    longint cycle;
+    longint unsigned ns;
+    realtime sampled;
+    real ppm[4] = '{40.0, -30.0, 20.0, -50.0};
+    real delay[4] = '{400.0, 900.0, 650.0, 1100.0};
+
+    for (int id = 0; id < 4; id++) begin
+      hg_sync_master master = new(sync, id, id, 300 + id, ppm[id], delay[id], 1000 + 300 * id);
+      add_master(master);
+      base_offsets.push_back(master.send_offset_ns);
+    end
+    env.bus.write(RegIrqEnable, 32'(1) << SyncIrqBit);
+    env.bus.write(RegSyncWindow, 500);
+    sync.window = 500;
+    env.bus.write(RegSyncLimits, 32'h0002_0103);
+    sync.sync_cycles = 1;
+    sync.loss_cycles = 2;
+
+    // switch 20 us ahead, enabled 45 us into a master cycle
+    set_time(64'(longint'(sync.global_ns($realtime)) + 20000));
+    #(20.0 * env.model.core_period);
+    env.api.calibrate_time();
+    cycle = longint'($floor(sync.global_ns($realtime) / real'(sync.cycle_len))) + 1;
+    wait_phase(cycle, 45000.0);
+    env.bus.write(RegControl, 32'h1);
+    sync.enabled = 1'b1;
+    cycle++;
+
+    // coldstart, then steps back and forward while integrating
+    run_close(cycle++, SyncIntegrating, -20000, 200, "coldstart, masters 20 us behind");
+    set_bias(-75.0);
+    run_close(cycle++, SyncIntegrating, -75, 25, "masters 75 ns behind");
+    set_bias(0.0);
+    run_close(cycle++, SyncIntegrating, 75, 25, "masters 75 ns ahead");
+    set_bias(-115.0);
+    run_close(cycle++, SyncIntegrating, -115, 25, "masters 115 ns behind");
+    set_bias(0.0);
+    run_close(cycle++, SyncIntegrating, 115, 25, "masters 115 ns ahead");
+    for (int extra = 0; sync.state != SyncSynchronized; extra++) begin
+      if (extra == 4) begin
+        tb_error("not SYNCHRONIZED after four aligned closes");
+        break;
+      end
+      run_close(cycle++, -1, 0, 20, "aligned");
+    end
+
+    // A set 41 us into the cycle puts the switch 20 us ahead past its next close
+    // point, and the records that follow are more than 8,192 ns after it.
+    wait_phase(cycle - 1, 41000.0);
+    env.api.read_time(ns, sampled);
+    set_time(64'(ns + 20000));
+    #(20.0 * env.model.core_period);
+    env.api.calibrate_time();
+    run_close(cycle++, SyncSynchronized, 0, 0, "synchronized, masters 20 us behind");
+    run_close(cycle++, SyncLost, 0, 0, "synchronized, masters 20 us behind");
+    run_close(cycle++, SyncIntegrating, -20000, 200, "lost, masters 20 us behind");
+    run_close(cycle++, -1, 0, 20, "aligned");
+
+    // coldstart with the masters 1 us behind
+    restart(cycle - 1, 0);
+    set_bias(-1000.0);
+    run_close(cycle++, SyncIntegrating, -1000, 25, "coldstart, masters 1 us behind");
+
+    // Coldstart with the switch set 20 us back. The close point falls 31 us into
+    // the cycle, so synchronization is enabled after it.
+    restart(cycle - 1, -20000);
+    run_close(cycle++, SyncIntegrating, 20000, 200, "coldstart, masters 20 us ahead");
+    run_close(cycle++, -1, 0, 20, "aligned");
+
+    if (closes_extra != 0 || shorts_extra != 0)
+      tb_error($sformatf("%0d closes and %0d short closes that no master cycle accounts for",
+                         closes_extra, shorts_extra));
+    check_sync_counters();
+    tests.finish_and_check('{300, 301, 302, 303});
+    tests.results = $sformatf(
+        {
+          "%0d closes, one per master cycle, as state/step in ns (* state changed):%s; ",
+          "SYNC_CLOSES %0d, SYNC_SHORT %0d, SYNC_STEPS %0d; worst time move error %.1f ns"
+        },
+        closes_run,
+        visited,
+        sync.closes,
+        sync.short_closes,
+        sync.steps,
+        worst_move
+    );
+  endtask
+endclass
