@@ -413,3 +413,29 @@ and medium for a missed budget or target.
      - Every sync test recomputes ``SYNC_OFFSET`` exactly from the readings
        in ``SYNC_MASTER_OFFSET``. ``sync_eight_masters`` keeps four, five
        and six readings in turn.
+   * - R6-2
+     - The close points after a step were worked out from the time after the
+       step. A step back by more than the 38 core cycles from a close to its
+       step taking effect, and by less than D (seen with -71 and -115 ns),
+       put the next close at the point just closed, so the same collection
+       closed a second time, empty, and was counted in ``SYNC_CLOSES``,
+       ``SYNC_SHORT`` and as a bad close. A step forward that left less than
+       D before the next close point emptied the next collection in the
+       same way.
+     - medium
+     - The next close after a step or set is at least D after the last close
+       on continuous time, so no cycle that started before the last close is
+       closed again (the mark under Integration cycles). Assertion
+       ``a_one_close_per_cycle`` fails a close less than D / 2 after the one
+       before.
+     - Assertion ``a_one_close_per_cycle`` in every top-level test, and the
+       sync tests.
+   * - R6-3
+     - The specification gave no latency for a new ``INCREMENT_NS``.
+       ``time_increment`` saw the old increment in use for three core cycles
+       after the first time read that followed the write response.
+     - medium
+     - None in the RTL. The cycle from which the new increment is added is
+       stated under Time in the register map.
+     - Top-level test ``time_increment``, which still reads the time first
+       1 us after the write.

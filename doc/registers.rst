@@ -474,9 +474,17 @@ time base in the cycle after the write is performed, and the time base applies
 it as specified in the Time section.
 
 A write to ``INCREMENT_FRAC`` is staged. A write to ``INCREMENT_NS`` applies
-``{INCREMENT_NS, INCREMENT_FRAC}`` as the new increment in one cycle.
+``{INCREMENT_NS, INCREMENT_FRAC}`` as the new increment, all 64 bits at once.
 ``INCREMENT_FRAC`` reads back the staged word. With synchronization enabled
 the servo adjusts the rate around this increment.
+
+For a write of ``INCREMENT_NS`` performed in cycle w (the cycle before
+``BVALID`` is asserted), the time that the time base holds in cycle w + 8 is
+the time of cycle w + 7 plus the new increment. Every earlier cycle adds the
+old increment, and every later one the new increment. A read of
+``TIME_NS_LO`` performed in cycle r returns the time of cycle r, so two reads
+performed in cycle w + 7 or later differ by exactly the new increment times
+the number of core cycles between them.
 
 Indirect table access
 ~~~~~~~~~~~~~~~~~~~~~

@@ -158,25 +158,51 @@ Integration cycles are delimited by the switch's own synchronized time alone,
 so no frame can open or close one. With cycle length L (``SYNC_CYCLE_LEN``)
 integration cycle c starts at time c x L, like the cluster cycles. A master
 sends the sync frame of cycle c at its own time c x L or shortly after, with
-``int_cycle`` set to c modulo 2^32. Collection c closes in the first core cycle
-in which synchronized time reaches c x L + D, where D is ``SYNC_CLOSE_DELAY``.
-D must cover the master's send offset, the link delay, the residence time of
-switches on the path and the 40 core cycles above. The number of the open
-collection is c modulo 2^32, shown in ``SYNC_COLLECTION``.
+``int_cycle`` set to c modulo 2^32. Collection c closes in the core cycle after
+the first one in which synchronized time is at or past c x L + D, where D is
+``SYNC_CLOSE_DELAY``. D must cover the master's send offset, the link delay,
+the residence time of switches on the path and the 40 core cycles above. The
+number of the open collection is c modulo 2^32, shown in ``SYNC_COLLECTION``.
 
 A record joins the collection that is open when it reaches the unit. A record
 that reaches the unit within eight core cycles of a close may join either of
 the two collections, so tests keep frames clear of that point.
 
-The close points are worked out again, and the open collection is emptied,
-when synchronization is enabled and when a step or set of synchronized time
-takes effect. The work takes at most 100 core cycles, during which no
-collection closes. The
-next close is then the first point of the form c x L + D after the time at
-which the work started. When that time is below D, the next close is L after
-it and its collection number is 1. L must be at most 10^9 ns and at least
-D + 16,384 ns, so that a step made at a close has taken effect and settled
-before the next cycle's frames arrive. ``SYNC_CYCLE_LEN`` and
+Every integration cycle is closed once. The close points are worked out
+again, and the open collection is emptied, when synchronization is enabled and
+when a step or set of synchronized time takes effect. The work takes at most
+100 core cycles, during which no collection closes. It starts from a mark m,
+and the next close is the first point of the form c x L + D after m. When m is
+below D, the next close is L after m and its collection number is 1.
+
+When synchronization is enabled, m is the synchronized time at which the work
+started. After a step or set, m also depends on the last close before it. Let
+t be the synchronized time at which the step or set took effect and e the
+continuous time in ns from the core cycle of that close to the core cycle of
+t, so that the close lies at t - e in the new time. The mark is
+
+    m = t + max(0, D - e)
+
+and the next close is never less than D after the last one. The masters send
+the frames of cycle c from c x L on, so a cycle that starts at or before
+t - e has had its frames collected by that close, and it is not closed again.
+A set more than D after the last close, or a set before the first close,
+leaves m = t. A close point within 8 ns of m may be taken or passed over, so
+tests keep steps clear of that point.
+
+For a step of s ns made at the close of collection c, this gives the
+following next close. A step back by less than D, or forward by less than
+L - D, is followed by the close of collection c + 1 at (c + 1) x L + D in the
+new time. After a step back by D or more, the next close has the number c or
+a lower one, because the frames of that cycle are sent after the close that
+made the step. A step forward by L - D or more passes over the numbers of the
+cycles whose frames that close already held. ``SYNC_COLLECTION`` shows the
+number of the next close in every case.
+
+The step of a close takes effect 38 core cycles after the close, unless the
+reconfiguration controller holds it (see Steps). L must be at most 10^9 ns
+and at least D + 16,384 ns, so that a step made at a close has taken effect
+and settled before the next cycle's frames arrive. ``SYNC_CYCLE_LEN`` and
 ``SYNC_CLOSE_DELAY`` can be written only while ``SYNC_ENABLE`` is 0, and a
 write while it is 1 is refused (see the register map). The settings therefore
 never change while records are checked.

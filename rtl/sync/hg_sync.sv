@@ -93,6 +93,7 @@ module hg_sync
       .rst_ni           (rst_ni),
       .enable_i         (enable_i),
       .now_ns_i         (timebus_i.now.ns),
+      .continuous_low_i (timebus_i.continuous_ns[31:0]),
       .stepped_i        (timebus_i.stepped),
       .config_write_i   (config_write),
       .cycle_len_i      (cfg.cycle_len),

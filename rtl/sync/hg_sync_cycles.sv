@@ -7,12 +7,13 @@ module hg_sync_cycles
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    input logic         enable_i,
-    input hg_ns_t       now_ns_i,
-    input logic         stepped_i,
-    input logic         config_write_i,
-    input hg_cycle_ns_t cycle_len_i,
-    input hg_cycle_ns_t close_delay_i,
+    input logic                enable_i,
+    input hg_ns_t              now_ns_i,
+    input logic         [31:0] continuous_low_i,
+    input logic                stepped_i,
+    input logic                config_write_i,
+    input hg_cycle_ns_t        cycle_len_i,
+    input hg_cycle_ns_t        close_delay_i,
 
     output logic          restart_o,
     output logic          close_o,
@@ -28,6 +29,7 @@ module hg_sync_cycles
 
   typedef enum logic [2:0] {
     CYCLES_IDLE,
+    CYCLES_MARK,
     CYCLES_SUBTRACT,
     CYCLES_DIVIDE,
     CYCLES_PLACE_LOW,
@@ -40,39 +42,79 @@ module hg_sync_cycles
   logic          enable_q;
   logic          restart;
 
-  // A step moves every close point, so the next one is found again from the
-  // time after the step: the remainder of now - D over L gives the distance.
+  // A step moves every close point, so the next one is found again from a
+  // mark taken at the step: the remainder of mark - D over L gives the distance.
   assign restart = enable_i && (!enable_q || stepped_i || config_write_i);
 
-  // snapshot and dividend
-  word_t                    snap_low_q;
-  word_t                    snap_high_q;
+  // The frames of a cycle arrive within D of its start, so a restart less than
+  // D after a close moves the mark to D after that close. Otherwise a step back
+  // would close the cycle just closed a second time, empty.
+  word_t guard_end_q;
+  word_t guard_left;
+  logic  guard_active_q;
+  word_t holdoff_q;
+
+  assign guard_left = guard_end_q - continuous_low_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      guard_active_q <= 1'b0;
+      holdoff_q      <= '0;
+    end else if (!enable_i) begin
+      guard_active_q <= 1'b0;
+      holdoff_q      <= '0;
+    end else if (close_o) begin
+      guard_active_q <= 1'b1;
+      holdoff_q      <= word_t'(close_delay_i);
+    end else if (!guard_active_q || guard_left[WORD_W-1]) begin
+      guard_active_q <= 1'b0;
+      holdoff_q      <= '0;
+    end else begin
+      holdoff_q <= guard_left;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (close_o) begin
+      guard_end_q <= continuous_low_i + word_t'(close_delay_i);
+    end
+  end
+
+  // mark and dividend
+  word_t                    mark_low_q;
+  word_t                    mark_high_q;
+  logic                     mark_carry_q;
   word_t                    dividend_low_q;
   logic                     dividend_borrow_q;
   logic                     divide_start;
   logic                     divider_done;
   hg_cycle_num_t            quotient;
   hg_cycle_ns_t             remainder;
+  logic          [WORD_W:0] mark_sum;
   logic          [WORD_W:0] dividend_low;
 
-  assign dividend_low = {1'b0, now_ns_i[WORD_W-1:0]} - {1'b0, word_t'(close_delay_i)};
+  assign mark_sum     = {1'b0, now_ns_i[WORD_W-1:0]} + {1'b0, holdoff_q};
+  assign dividend_low = {1'b0, mark_low_q} - {1'b0, word_t'(close_delay_i)};
   assign divide_start = state_q == CYCLES_SUBTRACT;
 
-  // before time reaches D the first close is a whole cycle away
+  // before the mark reaches D the first close is a whole cycle away
   hg_ns_t dividend;
 
   always_comb begin
-    if (snap_high_q == '0 && dividend_borrow_q) begin
+    if (mark_high_q == '0 && dividend_borrow_q) begin
       dividend = '0;
     end else begin
-      dividend = {snap_high_q - word_t'(dividend_borrow_q), dividend_low_q};
+      dividend = {mark_high_q - word_t'(dividend_borrow_q), dividend_low_q};
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (restart) begin
-      snap_low_q        <= now_ns_i[WORD_W-1:0];
-      snap_high_q       <= now_ns_i[HG_NS_W-1:WORD_W];
+      mark_low_q   <= mark_sum[WORD_W-1:0];
+      mark_high_q  <= now_ns_i[HG_NS_W-1:WORD_W];
+      mark_carry_q <= mark_sum[WORD_W];
+    end else if (state_q == CYCLES_MARK) begin
+      mark_high_q       <= mark_high_q + word_t'(mark_carry_q);
       dividend_low_q    <= dividend_low[WORD_W-1:0];
       dividend_borrow_q <= dividend_low[WORD_W];
     end
@@ -112,9 +154,10 @@ module hg_sync_cycles
       if (!enable_i) begin
         state_q <= CYCLES_IDLE;
       end else if (restart) begin
-        state_q <= (cycle_len_i == '0) ? CYCLES_IDLE : CYCLES_SUBTRACT;
+        state_q <= (cycle_len_i == '0) ? CYCLES_IDLE : CYCLES_MARK;
       end else begin
         case (state_q)
+          CYCLES_MARK:       state_q <= CYCLES_SUBTRACT;
           CYCLES_SUBTRACT:   state_q <= CYCLES_DIVIDE;
           CYCLES_DIVIDE: begin
             if (divider_done) begin
@@ -137,11 +180,11 @@ module hg_sync_cycles
     end
   end
 
-  // the first close is L - r after the snapshot, every later one L after the last
+  // the first close is L - r after the mark, every later one L after the last
   always_ff @(posedge clk_i) begin
     if (state_q == CYCLES_DIVIDE && divider_done) begin
-      close_low_q  <= snap_low_q;
-      close_high_q <= snap_high_q;
+      close_low_q  <= mark_low_q;
+      close_high_q <= mark_high_q;
       distance_q   <= word_t'(cycle_len_i) - word_t'(remainder);
     end else if (close) begin
       distance_q <= word_t'(cycle_len_i);
@@ -170,8 +213,15 @@ module hg_sync_cycles
   assign collection_o      = collection_q;
   assign next_collection_o = collection_q + 1'b1;
 
+  // a close less than D/2 after the one before closes that cycle again
+  logic early_close;
+
+  assign early_close = guard_active_q && !guard_left[WORD_W-1]
+                       && guard_left > (word_t'(close_delay_i) >> 1);
+
   `HG_ASSERT(a_close_only_running, clk_i, rst_ni, close_o |-> enable_i && state_q == CYCLES_RUN)
   `HG_ASSERT(a_divide_from_subtract, clk_i, rst_ni,
              divide_start |=> state_q == CYCLES_DIVIDE || restart || !enable_i)
+  `HG_ASSERT(a_one_close_per_cycle, clk_i, rst_ni, close_o |-> !early_close)
 
 endmodule
