@@ -428,8 +428,10 @@ and medium for a missed budget or target.
        closed again (the mark under Integration cycles). Assertion
        ``a_one_close_per_cycle`` fails a close less than D / 2 after the one
        before.
-     - Assertion ``a_one_close_per_cycle`` in every top-level test, and the
-       sync tests.
+     - Top-level test ``sync_negative_step`` (steps back by 75 ns, 115 ns,
+       1 us and 20 us and forward by 85 ns, 125 ns and 20 us, one close per
+       master cycle). Assertion ``a_one_close_per_cycle`` in every top-level
+       test.
    * - R6-3
      - The specification gave no latency for a new ``INCREMENT_NS``.
        ``time_increment`` saw the old increment in use for three core cycles
