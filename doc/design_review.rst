@@ -419,9 +419,9 @@ and medium for a missed budget or target.
        step taking effect, and by less than D (seen with -71 and -115 ns),
        put the next close at the point just closed, so the same collection
        closed a second time, empty, and was counted in ``SYNC_CLOSES``,
-       ``SYNC_SHORT`` and as a bad close. A step forward that left less than
-       D before the next close point emptied the next collection in the
-       same way.
+       ``SYNC_SHORT`` and as a bad close. A step forward that left the next
+       close point less than D ahead did the same to the next collection
+       when the close had already taken that cycle's frames.
      - medium
      - The next close after a step or set is at least D after the last close
        on continuous time, so no cycle that started before the last close is

@@ -185,7 +185,9 @@ t, so that the close lies at t - e in the new time. The mark is
 
 and the next close is never less than D after the last one. The masters send
 the frames of cycle c from c x L on, so a cycle that starts at or before
-t - e has had its frames collected by that close, and it is not closed again.
+t - e counts as collected by that close, and it is not closed again.
+Frames of such a cycle that were still on their way at that close join the
+next collection and are checked there like any other record.
 A set more than D after the last close, or a set before the first close,
 leaves m = t. A close point within 8 ns of m may be taken or passed over, so
 tests keep steps clear of that point.
