@@ -117,7 +117,13 @@ back is on the wire.
        lost frame once, and the log holds one error of each port. The other
        checks and the later traffic are those of ``queue_ecc_multicast``.
    * - ``table_full``
-     - Insertions until one is refused, every earlier key still forwarding.
+     - The hash of the specification's test vectors, then insertions until one
+       is refused as ``FULL``. The refused key must miss and every inserted
+       key, read back one by one, must be found with its stream, and frames
+       to inserted keys are forwarded. Every key whose bucket in way 0 is the
+       refused key's is then deleted, the refused key must insert with
+       ``OK``, and every other key is read back again. Frames to the new key
+       are forwarded and frames to the deleted keys count as ``MISS``.
    * - ``stream_update``, ``stream_rewrite``
      - Keys inserted and deleted and stream records rewritten while traffic
        runs.
@@ -451,6 +457,40 @@ back is on the wire.
        At three of them a frame into every port, on lanes 0 and 4 and 10 us
        after a time read, is stamped within 6.2 ns of its start character
        (5.2 ns and the whole-ns register).
+   * - ``arrival_rx_reset``
+     - Synchronized time set 60 us before bits 31:0 wrap, and frames into
+       port 3 (receive clock 150 ppm slow) before, across and after a reset of
+       its receive domain alone, while the other ports forward. ``ARRIVAL_LO``
+       and ``ARRIVAL_HI`` of port 3 must give the start character of its last
+       frame within 5.2 ns plus one core cycle of calibration. That is the
+       frame before the reset, then the frame cut by the reset
+       (``TRUNCATED``) until the next frame arrives after the wrap. Port 5
+       keeps its own value. ``ARRIVAL_HI`` of port 3 read after ``ARRIVAL_LO``
+       of port 5 returns port 5's high word, because the latch is shared, and
+       a latched high word is kept while a later frame changes it.
+   * - ``reset_tx_first_cycle``
+     - A transmit-domain reset during 1,000-byte frames on all ports. In the
+       first core cycle after the release the host input takes the first beat
+       of a frame for port 3 and a ``STATUS`` read is taken. Frames cut or
+       dispatched during the reset may count as ``RESET_DROP``, but every frame
+       received after the release, the host frame among them, must be sent
+       whole, and ``STATUS`` must read ``READY``.
+   * - ``servo_step_schedule``
+     - One sync master 5 us ahead of the switch, ``MIN_MASTERS`` 1, and port 2
+       entries at 10,080, 13,000, 15,000 and 20,000 ns of a 50 us cycle, each
+       sent a frame per cycle from port 5, with BE at line rate into ports 2
+       and 3. Synchronization is enabled 8.5 us into a cycle, and the coldstart
+       close at 10,000 ns steps the time by the master's reading (within 6 ns
+       of the reading worked out from the frame, ``SYNC_STEPS`` 1, and the
+       time read moving by the step within 3 ns). The frame of the entry at
+       10,080 ns, handed over before the step, must start at its entry time in
+       the time before the step. The entries at 13,000 and 15,000 ns are passed
+       over and not counted, and their frames are discarded as ``TT_LATE`` in
+       the next cycle, where new TT frames are refused as ``TT_UNSYNC``. The
+       entry at 20,000 ns sends its frame within 6.4 ns in the stepped time.
+       After synchronization is switched off the next cycle runs as scheduled.
+       Every frame and counter against the model, with 10 TT frames sent and
+       2 late on port 2.
 
 Unit testbenches and proofs
 ---------------------------

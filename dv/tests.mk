@@ -15,7 +15,8 @@ TESTS := forwarding registers buffer_exhaustion throughput_random throughput_mix
 	tt_accuracy tt_guard tt_gap_drop tt_late_full_empty tt_window_wrap \
 	reconfig_target reconfig_corners reconfig_refusals reconfig_races reconfig_jumbo_commit schedule_start sync_late_launch sync_settings \
 	cycle_timing sync_reconfig cycle_one_second tt_window_edges sync_eight_masters sync_lost_step time_increment \
-	sync_negative_step
+	sync_negative_step \
+	arrival_rx_reset reset_tx_first_cycle servo_step_schedule
 
 # about 17 and 8 CPU minutes, so they run by make test-long and not by make test
 LONG_TESTS := throughput_random_long throughput_mix_long

@@ -21,6 +21,7 @@ package hg_tb_pkg;
   typedef class hg_edge_tests;
   typedef class hg_servo_tests;
   typedef class hg_steps_tests;
+  typedef class hg_audit_tests;
   `include "hg_tb_tests.svh"
   `include "hg_tb_underrun.svh"
   `include "hg_tb_mgmt_cases.svh"
@@ -35,4 +36,5 @@ package hg_tb_pkg;
   `include "hg_tb_edge_tests.svh"
   `include "hg_tb_servo_tests.svh"
   `include "hg_tb_steps_tests.svh"
+  `include "hg_tb_audit_tests.svh"
 endpackage

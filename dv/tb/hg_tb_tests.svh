@@ -800,11 +800,53 @@ class hg_tests;
     return {hash[15:0], hash[31:16], 8'h00, 8'h06};
   endfunction
 
+  // bucket of a key in way 0 or 1, the remainder of K(x) x^16 by the way's polynomial
+  function int unsigned key_bucket(bit way, bit [47:0] mac, bit [11:0] vid);
+    bit [75:0] dividend = {mac, vid, 16'h0000};
+    bit [16:0] divisor = way ? 17'h1_1021 : 17'h1_8bb7;
+    for (int position = 75; position >= 16; position--)
+      if (dividend[position]) dividend[position-:17] ^= divisor;
+    return int'(dividend[8:0]);
+  endfunction
+
+  task lookup_every_key(int keys[$], int skipped[$], string when);
+    int code;
+    int stream;
+    int wrong = 0;
+    foreach (keys[i]) begin
+      int index = keys[i];
+      bit gone = 1'b0;
+      foreach (skipped[j]) if (skipped[j] == index) gone = 1'b1;
+      env.api.lookup_key(table_mac(index), 12'(1 + index % 4000), code, stream);
+      if (gone && code != TblNotFound)
+        tb_error($sformatf("%s: deleted key %0d gives status %0d", when, index, code));
+      if (!gone && (code != TblOk || stream != 60 + index % 8)) begin
+        wrong++;
+        if (wrong <= 5)
+          tb_error($sformatf("%s: key %0d gives status %0d stream %0d, expected stream %0d", when,
+                             index, code, stream, 60 + index % 8));
+      end
+    end
+    if (wrong > 5) tb_error($sformatf("%s: %0d keys not found as inserted", when, wrong));
+  endtask
+
   task run_table_full();
     int inserted[$];
+    int deleted[$];
     int code;
     int stream;
     int refused = -1;
+    int unsigned refused_bucket;
+    bit [47:0] vector_mac[3] = '{48'h0e_00_00_c2_80_01, 48'h01_00_00_00_00_02, 48'hff_ff_ff_ff_ff_ff};
+    bit [11:0] vector_vid[3] = '{12'd1, 12'd100, 12'd4094};
+    int unsigned vector_bucket[3][2] = '{'{161, 23}, '{123, 447}, '{242, 333}};
+
+    foreach (vector_mac[i])
+      for (int way = 0; way < 2; way++)
+        if (key_bucket(way, vector_mac[i], vector_vid[i]) != vector_bucket[i][way])
+          tb_error($sformatf("hash vector %0d way %0d: bucket %0d, expected %0d", i, way,
+                             key_bucket(way, vector_mac[i], vector_vid[i]), vector_bucket[i][way]));
+
     for (int s = 0; s < 8; s++)
       env.api.add_stream(stream_mac(60 + s), 12'd1, 60 + s, 1, 9'(1 << s));
     for (int index = 0; index < 4200 && refused < 0; index++) begin
@@ -813,23 +855,49 @@ class hg_tests;
       else if (code == TblFull) refused = index;
       else tb_error($sformatf("INSERT %0d: status %0d", index, code));
     end
-    if (refused < 0) tb_error("no insertion was refused after 4,200 keys");
-    else begin
-      env.api.lookup_key(table_mac(refused), 12'(1 + refused % 4000), code, stream);
-      if (code != TblNotFound) tb_error($sformatf("refused key is found (status %0d)", code));
+    if (refused < 0) begin
+      tb_error("no insertion was refused after 4,200 keys");
+      return;
     end
-    for (int i = 0; i < inserted.size(); i += 16) begin
-      env.api.lookup_key(table_mac(inserted[i]), 12'(1 + inserted[i] % 4000), code, stream);
-      if (code != TblOk || stream != 60 + inserted[i] % 8)
-        tb_error($sformatf("key %0d: status %0d stream %0d", inserted[i], code, stream));
-    end
+
+    // the refusal changed nothing
+    env.api.lookup_key(table_mac(refused), 12'(1 + refused % 4000), code, stream);
+    if (code != TblNotFound) tb_error($sformatf("refused key is found (status %0d)", code));
+    lookup_every_key(inserted, deleted, "after the refusal");
+    env.drivers[0].send(env.make_frame(table_mac(refused), 0, 80, 1 + refused % 4000));
     for (int i = 0; i < 96; i++) begin
       int index = inserted[i==95?inserted.size()-1 : $urandom_range(inserted.size()-1)];
       hg_frame frame = env.make_frame(table_mac(index), i % 8, 80, 1 + index % 4000);
       env.drivers[i%8].send(frame);
     end
+    env.drain(100000000.0);
+
+    // emptying the refused key's bucket in way 0 makes room for it
+    refused_bucket = key_bucket(0, table_mac(refused), 12'(1 + refused % 4000));
+    foreach (inserted[i])
+      if (key_bucket(0, table_mac(inserted[i]), 12'(1 + inserted[i] % 4000)) == refused_bucket)
+        deleted.push_back(inserted[i]);
+    foreach (deleted[i]) begin
+      env.api.delete_key(table_mac(deleted[i]), 12'(1 + deleted[i] % 4000), code);
+      if (code != TblOk) tb_error($sformatf("DELETE %0d: status %0d", deleted[i], code));
+    end
+    env.api.insert_key(table_mac(refused), 12'(1 + refused % 4000), 60 + refused % 8, code);
+    if (code != TblOk)
+      tb_error($sformatf("INSERT of the refused key after %0d deletions: status %0d",
+                         deleted.size(), code));
+    env.api.lookup_key(table_mac(refused), 12'(1 + refused % 4000), code, stream);
+    if (code != TblOk || stream != 60 + refused % 8)
+      tb_error($sformatf("refused key after its insertion: status %0d stream %0d", code, stream));
+    lookup_every_key(inserted, deleted, "after the deletions");
+
+    // the new key forwards, the deleted ones miss
+    env.drivers[1].send(env.make_frame(table_mac(refused), 1, 80, 1 + refused % 4000));
+    foreach (deleted[i])
+      env.drivers[i%8].send(env.make_frame(table_mac(deleted[i]), i % 8, 80, 1 + deleted[i] % 4000));
     finish_and_check('{60, 61, 62, 63, 64, 65, 66, 67});
-    results = $sformatf("%0d keys inserted before the refusal", inserted.size());
+    results = $sformatf(
+        "%0d keys inserted before the refusal, every key looked up twice, %0d deleted from bucket %0d of way 0, then the refused key inserted",
+        inserted.size(), deleted.size(), refused_bucket);
   endtask
 
   task run_stream_update();
@@ -2131,6 +2199,10 @@ class hg_test_runner;
       "sync_negative_step": begin
         hg_steps_tests steps = new(tests);
         steps.run(name);
+      end
+      "arrival_rx_reset", "reset_tx_first_cycle", "servo_step_schedule": begin
+        hg_audit_tests audit = new(tests);
+        audit.run(name);
       end
       default: tb_error($sformatf("unknown test %s", name));
     endcase
