@@ -477,14 +477,16 @@ back is on the wire.
        whole, and ``STATUS`` must read ``READY``.
    * - ``servo_step_schedule``
      - One sync master 5 us ahead of the switch, ``MIN_MASTERS`` 1, and port 2
-       entries at 10,080, 13,000, 15,000 and 20,000 ns of a 50 us cycle, each
+       entries at 10,140, 13,000, 15,000 and 20,000 ns of a 50 us cycle, each
        sent a frame per cycle from port 5, with BE at line rate into ports 2
        and 3. Synchronization is enabled 8.5 us into a cycle, and the coldstart
        close at 10,000 ns steps the time by the master's reading (within 6 ns
        of the reading worked out from the frame, ``SYNC_STEPS`` 1, and the
-       time read moving by the step within 3 ns). The frame of the entry at
-       10,080 ns, handed over before the step, must start at its entry time in
-       the time before the step. The entries at 13,000 and 15,000 ns are passed
+       time read moving by the step within 3 ns). Time reads around the close
+       must date the step between 10,044 ns, the latest hand-over that the
+       dispatch lead allows, and 10,130 ns. The frame of the entry at
+       10,140 ns, handed over before the step, must then start at its entry
+       time in the time before the step. The entries at 13,000 and 15,000 ns are passed
        over and not counted, and their frames are discarded as ``TT_LATE`` in
        the next cycle, where new TT frames are refused as ``TT_UNSYNC``. The
        entry at 20,000 ns sends its frame within 6.4 ns in the stepped time.

@@ -247,7 +247,7 @@ class hg_audit_tests;
 
   // one master 5 us ahead of the switch; the coldstart close at 10,000 ns into a cluster cycle
   // steps the time over the entries at 13,000 and 15,000 ns, while the frame of the entry at
-  // 10,080 ns has already been handed to the egress port
+  // 10,140 ns has already been handed to the egress port
   task run_servo_step_schedule();
     hg_tt_tests dispatch = new(tests);
     hg_sync_tests masters = new(tests);
@@ -263,6 +263,10 @@ class hg_audit_tests;
     realtime sampled;
     real old_ns;
     real moved;
+    realtime stepped_at = 0.0;
+    realtime unstepped_at = 0.0;
+    real stepped_ns;
+    real unstepped_ns;
     bit [31:0] value;
     bit [63:0] target;
 
@@ -282,7 +286,7 @@ class hg_audit_tests;
     dispatch.sched.add_tt_stream(0, 402, 9'h004, 300, 1000, 6500, dispatch.tt_mac(402));
     dispatch.sched.add_tt_stream(0, 403, 9'h004, 300, 1000, 7000, dispatch.tt_mac(403));
     dispatch.sched.add_tt_stream(0, 404, 9'h004, 300, 1000, 7500, dispatch.tt_mac(404));
-    tt.tables[0][2].push_back('{offset: 10080, stream: 401, next_cycle: 1'b0});
+    tt.tables[0][2].push_back('{offset: 10140, stream: 401, next_cycle: 1'b0});
     tt.tables[0][2].push_back('{offset: 13000, stream: 402, next_cycle: 1'b0});
     tt.tables[0][2].push_back('{offset: 15000, stream: 403, next_cycle: 1'b0});
     tt.tables[0][2].push_back('{offset: 20000, stream: 404, next_cycle: 1'b0});
@@ -307,6 +311,24 @@ class hg_audit_tests;
     dispatch.sched.write_control(1'b1, 0, 1'b1);
     masters.sync.enabled = 1'b1;
     tt.synced = 1'b0;
+
+    // time reads around the close date the step. The entry at 10,140 ns is handled by
+    // 9,948 ns and its frame handed over inside the lead, by 10,044 ns, so the step must fall
+    // between that and the launch for the case to hold.
+    dispatch.wait_ns(dispatch.cycle_start(cycle) + 9950.0);
+    do begin
+      longint unsigned read_ns;
+      realtime read_at;
+      env.api.read_time(read_ns, read_at);
+      if (real'(read_ns) - env.model.ns_at(read_at) > 1000.0) stepped_at = read_at;
+      else unstepped_at = read_at;
+    end while (stepped_at == 0.0
+        && env.model.ns_at($realtime) < dispatch.cycle_start(cycle) + 10400.0);
+    stepped_ns = env.model.ns_at(stepped_at) - dispatch.cycle_start(cycle);
+    unstepped_ns = env.model.ns_at(unstepped_at) - dispatch.cycle_start(cycle);
+    if (stepped_at == 0.0 || stepped_ns > 10130.0 || unstepped_ns < 10044.0)
+      tb_error($sformatf("step between %.1f and %.1f ns into the cycle, not between 10,044 and 10,130 ns",
+                         unstepped_ns, stepped_ns));
 
     // the model handles the entries before the step in the old time, then seeks in the new
     dispatch.wait_ns(dispatch.cycle_start(cycle) + 11000.0);
@@ -355,8 +377,8 @@ class hg_audit_tests;
                          env.model.count_final(ReasonTtUnsync)));
     tests.check_link_errors();
     tests.results = $sformatf(
-        "coldstart step %0d ns (reading %0d ns), TT frames sent %0d, late %0d, empty entries %0d, unsync %0d; %s",
-        step, expected_step, tt.launched[2], tt.late[2].frames, tt.empty[2].frames,
+        "coldstart step %0d ns (reading %0d ns) taking effect between %.1f and %.1f ns into the cycle, TT frames sent %0d, late %0d, empty entries %0d, unsync %0d; %s",
+        step, expected_step, unstepped_ns, stepped_ns, tt.launched[2], tt.late[2].frames, tt.empty[2].frames,
         env.model.count_final(ReasonTtUnsync), tt.accuracy_text());
   endtask
 endclass
