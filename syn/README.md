@@ -126,7 +126,7 @@ current sources is not available (see Known issues in `README.md`).
 | `hg_reconfig` | 21,633 | 16 | 7,437 | +456 | +21 |
 | `hg_ingress_port` | 29,235 | 15 | 5,659 | +387 | +2 |
 | `hg_queue_port` | 30,103 | 64 | 21,581 | +338.1 | +2.2 |
-| `hg_sync` | 33,273 | 0 | 4,581 | +173.9 | +21.1 |
+| `hg_sync` | 33,972 | 0 | 4,690 | +186.8 | +21.1 |
 | `hg_policer` | 34,671 | 32 | 13,511 | +226 | +21 |
 | `hg_classifier` | 35,127 | 232 | 68,559 | +642 | +19 |
 | `hg_egress_lane` | 42,599 | 16 | 10,739 | +32 | +2 |
