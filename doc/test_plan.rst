@@ -83,7 +83,9 @@ back is on the wire.
        shares of BE1 and BE0.
    * - ``reset_core``, ``reset_tx``, ``reset_rx``
      - Each clock domain's reset alone in mid-traffic, frames before and
-       after checked, and a transfer in the first cycle after each reset ends.
+       after checked. After the core and receive resets a transfer is made in
+       the first cycle after the reset ends (``reset_tx_first_cycle`` does
+       this for the transmit reset).
    * - ``ecc_multicast``
      - Single and double-bit errors injected into buffer data of a multicast
        frame, error characters on every copy, logs, counters and free cells.
