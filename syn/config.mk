@@ -83,5 +83,12 @@ ifeq ($(UNIT),hg_mgmt)
 export CORE_UTILIZATION = 30
 endif
 
+# hg_classifier is 232 register files and few cells. Global placement leaves
+# some cells inside the macro field, further from a free row than the default
+# limit of detailed placement (500 sites, 100 rows), which then fails.
+ifeq ($(UNIT),hg_classifier)
+export DETAIL_PLACEMENT_ARGS = -max_displacement {2000 400}
+endif
+
 # end on a violation count rather than iterate on stubborn tiles
 export DETAILED_ROUTE_END_ITERATION = 30
