@@ -31,6 +31,18 @@ every TT frame must start within 6.4 ns of its entry, in every test except
 ``sync_late_launch``, which sets the time while a frame that no guard held
 back is on the wire.
 
+Most tests end with the counter check. It reads every ingress and egress row
+and the row of every stream that the model counted or the test names, and
+compares frames, bytes and dropped frames with the model. Dropped frames
+must read zero on ingress and egress rows. ``LOST_CELLS`` must equal the
+model's lost cells, and ``FREE_CELLS`` must come back to 8,192 less them
+within 2,000 reads, because sync masters may still be sending. The four
+words of the ECC log of every RAM without an injected error must read zero,
+and so must the synchronization counters when ``SYNC_ENABLE`` has never been
+written as 1. The reconfiguration, schedule, timing and edge tests, and
+``sync_reconfig`` and ``sync_late_launch``, keep their own checks and do not
+run it.
+
 .. list-table::
    :header-rows: 1
    :widths: 20 80
@@ -495,6 +507,15 @@ back is on the wire.
        After synchronization is switched off the next cycle runs as scheduled.
        Every frame and counter against the model, with 10 TT frames sent and
        2 late on port 2.
+   * - ``high_words``
+     - Synchronized time is set 40 us before bit 32 of the ns count changes,
+       and one frame arrives on port 0 before the change and one after it.
+       ``ARRIVAL_HI`` and ``TIME_NS_HI`` read after the change, without a new
+       read of their low words, must return the zero latched by the earlier
+       reads. New reads then give a high word of 1 and the model's arrival
+       and time within 20 ns. No test reaches the high word of a statistics
+       counter, because counters cannot be preset and 2^32 bytes take about
+       a second of line rate.
 
 Unit testbenches and proofs
 ---------------------------

@@ -11,8 +11,17 @@ class hg_axil_bfm;
   hg_axil_order_e    next_order         = AddressWithData;
   bit                rotate_order       = 1'b1;
 
+  // writes that the end-of-test counter check depends on
+  bit                sync_enable_written;
+  bit        [ 3:0]  ecc_armed;
+
   function new(virtual hg_axil_if bus);
     vif = bus;
+  endfunction
+
+  function void note_write(bit [15:0] address, bit [31:0] data);
+    if (address == RegControl && data[0]) sync_enable_written = 1'b1;
+    if (address == RegEccInject) ecc_armed |= data[3:0];
   endfunction
 
   task reset_signals();
@@ -33,6 +42,7 @@ class hg_axil_bfm;
     bit data_done = 1'b0;
     int unsigned waited = 0;
 
+    note_write(address, data);
     @(negedge vif.clk);
     vif.awaddr  = address;
     vif.wdata   = data;
@@ -101,6 +111,7 @@ class hg_axil_bfm;
     responses.delete();
     probes.delete();
     if (writes == 0) return;
+    foreach (addresses[i]) note_write(addresses[i], values[i]);
 
     @(negedge vif.clk);
     vif.awaddr  = addresses[0];
@@ -181,6 +192,7 @@ class hg_axil_bfm;
     accepted.delete();
     answered.delete();
     if (writes == 0) return;
+    foreach (addresses[i]) note_write(addresses[i], values[i]);
 
     @(negedge vif.clk);
     vif.wstrb  = 4'hf;

@@ -211,12 +211,16 @@ class hg_api;
                    model.ingress_count[port][reason].bytes
                    ));
         end
+        if (counter.drops != 0) begin
+          mismatches++;
+          tb_error($sformatf("ingress counter port %0d %s: %0d drops", port, hg_reason_e'(reason),
+                             counter.drops));
+        end
       end
       for (int kind = 0; kind < EgressKinds; kind++) begin
-        bit check_bytes = kind != KindEccAbort && kind != KindResetDrop;
         read_counter(1, EgressKinds * port + kind, counter);
         if (counter.frames != model.egress_count[port][kind].frames
-            || (check_bytes && counter.bytes != model.egress_count[port][kind].bytes)) begin
+            || counter.bytes != model.egress_count[port][kind].bytes) begin
           mismatches++;
           tb_error($sformatf(
                    "egress counter port %0d %s: %0d frames %0d bytes, expected %0d frames %0d bytes",
@@ -228,7 +232,19 @@ class hg_api;
                    model.egress_count[port][kind].bytes
                    ));
         end
+        if (counter.drops != 0) begin
+          mismatches++;
+          tb_error($sformatf("egress counter port %0d %s: %0d drops", port,
+                             hg_egress_kind_e'(kind), counter.drops));
+        end
       end
+    end
+
+    // every stream that the model counted, and the listed ones that should read zero
+    foreach (model.stream_count[stream]) begin
+      bit listed = 1'b0;
+      foreach (streams[i]) if (streams[i] == stream) listed = 1'b1;
+      if (!listed) streams.push_back(stream);
     end
     foreach (streams[i]) begin
       hg_counter_t expected = '{default: 0};
@@ -246,6 +262,64 @@ class hg_api;
                  expected.bytes,
                  expected.drops
                  ));
+      end
+    end
+
+    check_cells(mismatches);
+    check_ecc_logs(mismatches);
+    check_sync_counts(mismatches);
+  endtask
+
+  // every cell that is not lost comes back once the frames have left, but
+  // sync masters may still be sending, so FREE_CELLS is polled for a while
+  task check_cells(inout int mismatches);
+    bit [31:0] lost;
+    bit [31:0] free;
+    int expected_lost = model.lost_cells();
+    bus.read(RegLostCells, lost);
+    if (lost != 32'(expected_lost)) begin
+      mismatches++;
+      tb_error($sformatf("LOST_CELLS %0d, expected %0d", lost, expected_lost));
+    end
+    for (int poll = 0; poll < 2000; poll++) begin
+      bus.read(RegFreeCells, free);
+      if (free == 32'(BufferCells - expected_lost)) return;
+    end
+    mismatches++;
+    tb_error($sformatf("FREE_CELLS %0d, expected %0d with %0d lost", free,
+                       BufferCells - expected_lost, expected_lost));
+  endtask
+
+  // a RAM without an injected error has an empty log
+  task check_ecc_logs(inout int mismatches);
+    bit [31:0] value;
+    for (int ram = 0; ram < 4; ram++) begin
+      if (bus.ecc_armed[ram]) continue;
+      for (int word = 0; word < 4; word++) begin
+        bus.read(reg_ecc(ram, word), value);
+        if (value != 0) begin
+          mismatches++;
+          tb_error($sformatf("ECC log of RAM %0d word %0d reads 0x%08x without an injection", ram,
+                             word, value));
+        end
+      end
+    end
+  endtask
+
+  // the sync counters stay at zero while SYNC_ENABLE has never been set
+  task check_sync_counts(inout int mismatches);
+    bit [15:0] addresses[$];
+    bit [31:0] value;
+    if (bus.sync_enable_written) return;
+    for (int reason = 0; reason < 6; reason++) addresses.push_back(16'h0b40 + 16'(4 * reason));
+    for (int counter = 0; counter < 4; counter++) addresses.push_back(16'h0b60 + 16'(4 * counter));
+    for (int id = 0; id < 8; id++) addresses.push_back(16'h0b88 + 16'(16 * id));
+    foreach (addresses[i]) begin
+      bus.read(addresses[i], value);
+      if (value != 0) begin
+        mismatches++;
+        tb_error($sformatf("sync counter 0x%04x reads %0d with synchronization never enabled",
+                           addresses[i], value));
       end
     end
   endtask

@@ -502,7 +502,9 @@ class hg_model;
           );
         if (outcome.reset_drop_allowed && outcome.final_reason == ReasonForwarded && outcome.mask[port]
             && !outcome.delivered[port])
-          egress_count[port][KindResetDrop] = add_count(egress_count[port][KindResetDrop], 0, 1'b0);
+          egress_count[port][KindResetDrop] = add_count(
+              egress_count[port][KindResetDrop], outcome.out_bytes.size(), 1'b0
+          );
         else if (outcome.aborted[port] && outcome.underrun_allowed)
           egress_count[port][KindUnderrun] = add_count(
               egress_count[port][KindUnderrun], outcome.out_bytes.size(), 1'b0

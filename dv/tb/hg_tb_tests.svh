@@ -2204,6 +2204,10 @@ class hg_test_runner;
         hg_audit_tests audit = new(tests);
         audit.run(name);
       end
+      "high_words": begin
+        hg_count_tests counts = new(tests);
+        counts.run(name);
+      end
       default: tb_error($sformatf("unknown test %s", name));
     endcase
     report(name, tests);
