@@ -429,9 +429,9 @@ and medium for a missed budget or target.
        ``a_one_close_per_cycle`` fails a close less than D / 2 after the one
        before.
      - Top-level test ``sync_negative_step`` (steps back by 75 ns, 115 ns,
-       1 us and 20 us and forward by 85 ns, 125 ns and 20 us, one close per
-       master cycle). Assertion ``a_one_close_per_cycle`` in every top-level
-       test.
+       1 us and 20 us and forward by 85 ns, 125 ns, 20 us and 48 us, one
+       close per master cycle, ``SYNC_COLLECTION`` read 1 us after every
+       close). Assertion ``a_one_close_per_cycle`` in every top-level test.
    * - R6-3
      - The specification gave no latency for a new ``INCREMENT_NS``.
        ``time_increment`` saw the old increment in use for three core cycles
@@ -439,5 +439,5 @@ and medium for a missed budget or target.
      - medium
      - None in the RTL. The cycle from which the new increment is added is
        stated under Time in the register map.
-     - Top-level test ``time_increment``, which still reads the time first
-       1 us after the write.
+     - Top-level test ``time_increment``, with time reads in each of the
+       cycles w to w + 13 of an ``INCREMENT_NS`` write.

@@ -451,23 +451,31 @@ run it.
        ``LOST`` (reached through a ``TIME_SET`` while ``SYNCHRONIZED``), 1 us
        behind at coldstart, and 20 us ahead at coldstart after a ``TIME_SET``
        with synchronization off. ``SYNC_WINDOW`` is 500 and ``SYNC_LIMITS``
-       0x0002_0103. Every master cycle is closed exactly once, so
+       0x0002_0103. A last coldstart with the masters 48 us ahead steps
+       forward by more than L - D at a close that holds the frames of the
+       next master cycle. Every master cycle is closed exactly once, so
        ``SYNC_CLOSES`` rises by one between the frames of one cycle and the
        next, and a collection that holds all four readings raises neither
        ``SYNC_SHORT`` nor ``BAD``. The frames of a cycle join the collection
-       that is open in switch time when they arrive, so after the 20 us steps
-       back the next close has the number of the close that made the step.
-       The Integration cycles section does not yet state which close follows
-       a step back, so this rule is the test's own reading of it.
+       that is open in switch time when they arrive. The next close follows
+       from the mark of the Integration cycles section, so it has the number
+       of the close that made a 20 us step back, and the number after the
+       passed-over one after the 48 us step forward. ``SYNC_COLLECTION`` is
+       read 1 us after every close, before a passed-over close point, and
+       must show that number.
        The state, ``SYNC_STEPS``, the rate and the time moved across each
        close against the model, and every counter at the end.
    * - ``time_increment``
      - ``INCREMENT_FRAC`` alone is staged and changes nothing until
        ``INCREMENT_NS`` is written. At the reset increment, 1.75 ns, about
-       1.72 ns, 2 ns and the reset value again, the time and fraction read
-       20 us apart advance by exactly the increment times the core cycles.
-       The first read comes 1 us after the write, because the specification
-       gives no latency for a new increment.
+       1.72 ns, 2 ns and the reset value again, the time and fraction are
+       read at once after the write and 20 us later. The cycle w of every
+       ``INCREMENT_NS`` write is the cycle before ``BVALID``. In 14 more
+       writes, between 1.75 ns, about 1.72 ns and 2 ns, the time is read
+       before the write, in one of the cycles w to w + 13, and after it. Every
+       two reads must differ by exactly the old increment for each cycle up
+       to w + 7 and the new one for each later cycle (Time in the register
+       map), with no tolerance.
        At three of them a frame into every port, on lanes 0 and 4 and 10 us
        after a time read, is stamped within 6.2 ns of its start character
        (5.2 ns and the whole-ns register).

@@ -8,6 +8,7 @@ class hg_axil_bfm;
   virtual hg_axil_if vif;
   int unsigned       timeout_cycles     = 20000;
   realtime           last_address_time;
+  realtime           last_response_time;
   hg_axil_order_e    next_order         = AddressWithData;
   bit                rotate_order       = 1'b1;
 
@@ -73,15 +74,21 @@ class hg_axil_bfm;
         return;
       end
     end
+    // bready is high from the first sample on, so the response is taken in the first
+    // cycle of bvalid
     vif.bready = 1'b1;
     waited = 0;
     forever begin
       bit response_fire;
+      realtime edge_before = $realtime;
       #1;
       response_fire = vif.bvalid;
       resp = vif.bresp;
       @(negedge vif.clk);
-      if (response_fire) break;
+      if (response_fire) begin
+        last_response_time = (edge_before + $realtime) / 2.0;
+        break;
+      end
       if (++waited > timeout_cycles) begin
         tb_error($sformatf("axi-lite write 0x%04x: no response", address));
         resp = 2'b11;

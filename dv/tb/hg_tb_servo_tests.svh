@@ -10,6 +10,12 @@ class hg_servo_tests extends hg_sync_tests;
   real         jump_error;
   string       visited = "";
 
+  // increment in use, the one it replaced and the end of the write's cycle w
+  bit   [63:0] increment_now = ResetIncrement;
+  bit   [63:0] increment_before = ResetIncrement;
+  realtime     increment_written;
+  bit          offsets_read[int];
+
   function new(hg_tests base);
     super.new(base);
   endfunction
@@ -175,37 +181,95 @@ class hg_servo_tests extends hg_sync_tests;
     value = {high, low, fraction};
   endtask
 
-  // The advance between two reads is exactly one increment per core cycle. The
-  // first read waits 1 us after the last write, because no latency is given for a
-  // new increment to reach the time base.
+  // core cycle of a read less the cycle w of the last INCREMENT_NS write
+  function longint cycles_after_write(realtime sampled);
+    return longint'((sampled - increment_written) / env.model.core_period);
+  endfunction
+
+  // The cycles up to w + 7 add the old increment and the later ones the new.
+  function bit [95:0] advance(realtime first_at, realtime last_at);
+    longint first = cycles_after_write(first_at);
+    longint last = cycles_after_write(last_at);
+    longint old_cycles = (last < 7 ? last : 7) - first;
+    longint new_cycles = last - (first > 7 ? first : 7);
+    if (old_cycles < 0) old_cycles = 0;
+    if (new_cycles < 0) new_cycles = 0;
+    return 96'(old_cycles) * 96'(increment_before) + 96'(new_cycles) * 96'(increment_now);
+  endfunction
+
+  task check_advance(bit [95:0] first, realtime first_at, bit [95:0] last, realtime last_at,
+                     string when);
+    bit [95:0] expected = advance(first_at, last_at);
+    if (last - first != expected)
+      mismatch($sformatf(
+               "%s: time advanced by 0x%0h from cycle w + %0d to w + %0d, expected 0x%0h (increment 0x%0h, before 0x%0h)",
+               when,
+               last - first,
+               cycles_after_write(first_at),
+               cycles_after_write(last_at),
+               expected,
+               increment_now,
+               increment_before
+               ));
+  endtask
+
+  // the first read follows the last write at once, the second 20 us later
   task check_rate(bit [63:0] increment, string when);
     bit [95:0] first;
     bit [95:0] last;
     realtime first_at;
     realtime last_at;
-    longint cycles;
-    bit [95:0] expected;
-    #(1000000.0);
+    if (increment != increment_now)
+      tb_error($sformatf("%s: increment 0x%0h planned, 0x%0h written", when, increment, increment_now));
     read_time_fraction(first, first_at);
     #(20000000.0);
     read_time_fraction(last, last_at);
-    cycles = longint'((last_at - first_at) / env.model.core_period);
-    expected = 96'(cycles) * 96'(increment);
-    if (last - first != expected)
-      mismatch($sformatf(
-               "%s: time advanced by 0x%0h in %0d core cycles, expected 0x%0h (increment 0x%0h)",
-               when,
-               last - first,
-               cycles,
-               expected,
-               increment
-               ));
+    check_advance(first, first_at, last, last_at, when);
+  endtask
+
+  // address and data together, so that the write is performed at a fixed distance
+  // from its start
+  task write_increment_ns(bit [63:0] increment);
+    bit [1:0] response;
+    env.bus.write_order(RegIncrementNs, increment[63:32], AddressWithData, response);
+    if (response != 2'b00) mismatch($sformatf("INCREMENT_NS write: response %0d", response));
+    increment_before = increment_now;
+    increment_now = increment;
+    increment_written = env.bus.last_response_time - env.model.core_period;
+  endtask
+
+  // One new increment per delay. The middle time read starts that many cycles after
+  // the INCREMENT_NS write, so the reads land on either side of w + 7 and w + 8.
+  task check_latency(bit [63:0] increments[$], int delays);
+    for (int delay = 0; delay < delays; delay++) begin
+      bit [63:0] increment = increments[delay % increments.size()];
+      bit [95:0] values[3];
+      realtime sampled[3];
+      string when = $sformatf("increment 0x%0h after 0x%0h", increment, increment_now);
+      env.bus.write(RegIncrementFrac, increment[31:0]);
+      read_time_fraction(values[0], sampled[0]);
+      fork
+        write_increment_ns(increment);
+        begin
+          repeat (delay) @(negedge env.bus.vif.clk);
+          read_time_fraction(values[1], sampled[1]);
+        end
+      join
+      read_time_fraction(values[2], sampled[2]);
+      check_advance(values[0], sampled[0], values[1], sampled[1], when);
+      check_advance(values[1], sampled[1], values[2], sampled[2], when);
+      check_advance(values[0], sampled[0], values[2], sampled[2], when);
+      offsets_read[int'(cycles_after_write(sampled[1]))] = 1'b1;
+    end
+    for (int offset = 6; offset <= 9; offset++)
+      if (!offsets_read.exists(offset))
+        tb_error($sformatf("no time read performed in cycle w + %0d of an INCREMENT_NS write", offset));
   endtask
 
   task write_increment(bit [63:0] increment);
     bit [31:0] value;
     env.bus.write(RegIncrementFrac, increment[31:0]);
-    env.bus.write(RegIncrementNs, increment[63:32]);
+    write_increment_ns(increment);
     env.bus.read(RegIncrementFrac, value);
     if (value != increment[31:0]) mismatch($sformatf("INCREMENT_FRAC reads 0x%08x", value));
     env.bus.read(RegIncrementNs, value);
@@ -259,6 +323,7 @@ class hg_servo_tests extends hg_sync_tests;
     real lowest = 1.0e9;
     real highest = -1.0e9;
     bit [31:0] value;
+    string offsets = "";
 
     foreach (rx_vif[port]) rx_vif[port].period = 6400.0 * (1.0 + ppm[port] * 1.0e-6);
     tests.add_port_streams();
@@ -274,9 +339,10 @@ class hg_servo_tests extends hg_sync_tests;
     env.bus.read(RegIncrementFrac, value);
     if (value != faster[31:0]) mismatch($sformatf("staged INCREMENT_FRAC reads 0x%08x", value));
     check_rate(ResetIncrement, "fraction staged");
-    env.bus.write(RegIncrementNs, faster[63:32]);
+    write_increment_ns(faster);
     check_rate(faster, "1.75 ns");
     check_stamps(faster, 0, lowest, highest);
+    check_latency('{slower, whole, faster}, 14);
 
     write_increment(slower);
     check_rate(slower, "1.72 ns");
@@ -289,15 +355,18 @@ class hg_servo_tests extends hg_sync_tests;
     check_rate(ResetIncrement, "restored");
     check_stamps(ResetIncrement, 2, lowest, highest);
     tests.finish_and_check('{100, 101, 102, 103, 104, 105, 106, 107});
+    foreach (offsets_read[offset]) offsets = {offsets, $sformatf(" %0d", offset)};
     tests.results = $sformatf(
         {
           "rate exact over 20 us at 0x%0h (reset, and with a staged fraction), 0x%0h, 0x%0h, ",
-          "0x%0h and restored; 24 stamps at three increments, error %.2f to %.2f ns (bound 6.2)"
+          "0x%0h and restored; new increment exact from cycle w + 8, reads in w +%s; ",
+          "24 stamps at three increments, error %.2f to %.2f ns (bound 6.2)"
         },
         ResetIncrement,
         faster,
         slower,
         whole,
+        offsets,
         lowest,
         highest
     );

@@ -6,6 +6,9 @@ class hg_steps_tests extends hg_sync_tests;
   real         worst_move;
   string       visited = "";
 
+  // switch time from which the close points were last worked out, or -1
+  real         mark = -1.0;
+
   function new(hg_tests base);
     super.new(base);
   endfunction
@@ -35,7 +38,8 @@ class hg_steps_tests extends hg_sync_tests;
   endtask
 
   // The frames of master cycle m join the collection that is open in switch time
-  // when they arrive. A frame within 2 us of a close point is an error of the test.
+  // when they arrive, which is the first close point after both the arrival and the
+  // mark. A frame within 2 us of a close point is an error of the test.
   task plan_frames(longint cycle, real error, output longint collection);
     real length = real'(sync.cycle_len);
     real delay = real'(sync.close_delay);
@@ -45,7 +49,7 @@ class hg_steps_tests extends hg_sync_tests;
       hg_sync_frame frame;
       real arrival = real'(cycle) * length + real'(master.send_offset_ns) + master.link_ns + 100.0
           + error;
-      longint joined = longint'($floor((arrival - delay) / length)) + 1;
+      longint joined = longint'($floor(((arrival > mark ? arrival : mark) - delay) / length)) + 1;
       real to_close = real'(joined) * length + delay - arrival;
       real from_close = arrival - (real'(joined - 1) * length + delay);
       if (!master.active) continue;
@@ -76,6 +80,20 @@ class hg_steps_tests extends hg_sync_tests;
     end
   endtask
 
+  // Number of the close that follows the close of collection c with a step of s ns
+  // (0 for none). The step takes effect e after the close, so the mark is
+  // c x L + D + e + s + (D - e) and the next close is the first point after it.
+  function longint next_collection(longint collection, longint step, string when);
+    longint mark_ns = collection * sync.cycle_len + 2 * sync.close_delay + step;
+    longint past_point = (mark_ns - sync.close_delay) % sync.cycle_len;
+    if (step == 0) return collection + 1;
+    if (past_point < 100 || past_point > sync.cycle_len - 100)
+      tb_error($sformatf("%s: a step of %0d ns puts the mark within 100 ns of a close point",
+                         when, step));
+    mark = real'(mark_ns);
+    return (mark_ns - sync.close_delay) / sync.cycle_len + 1;
+  endfunction
+
   // One master cycle and the one close that must follow it. A negative tolerance
   // skips the step check, and a negative state the state check.
   task run_close(longint cycle, int expected, longint step_about, int tolerance, string label);
@@ -94,6 +112,8 @@ class hg_steps_tests extends hg_sync_tests;
     int active = 0;
     hg_sync_state_e planned = hg_sync_state_e'(expected < 0 ? 0 : expected);
     bit [31:0] value;
+    bit [31:0] next_shown;
+    longint next;
     string when = $sformatf("close %0d (%s)", closes_run, label);
 
     switch_error(error);
@@ -113,9 +133,20 @@ class hg_steps_tests extends hg_sync_tests;
     foreach (sync.accepted[id]) accepted -= int'(sync.accepted[id]);
     foreach (sync.masters[i]) active += int'(sync.masters[i].active);
 
+    // The next close is shown once a step of the close has taken effect, and before
+    // any close point that a step forward passes over.
+    if ($realtime > close_at + 800000.0)
+      tb_error($sformatf("%s: SYNC_COLLECTION read late after the close", when));
+    #(close_at + 1000000.0 - $realtime);
+    env.bus.read(RegSyncCollection, next_shown);
+
     #(close_at + 5000000.0 - $realtime);
     env.api.read_time(late_ns, late_at);
     judge_cycle(collection, ns, sampled, 1'b1);
+    next = next_collection(collection, sync.last_step, when);
+    if (next_shown != 32'(next))
+      mismatch($sformatf("%s: SYNC_COLLECTION %0d 1 us after the close of %0d with a step of %0d ns, expected %0d",
+                         when, next_shown, collection, sync.last_step, next));
     check_closes(sync.closes, when);
     foreach (sync.accepted[id]) accepted += int'(sync.accepted[id]);
 
@@ -185,6 +216,7 @@ class hg_steps_tests extends hg_sync_tests;
     wait_phase(cycle, 40000.0);
     env.bus.write(RegControl, 32'h1);
     sync.enabled = 1'b1;
+    mark = -1.0;
   endtask
 
   task run_sync_negative_step();
@@ -241,6 +273,7 @@ class hg_steps_tests extends hg_sync_tests;
     set_time(64'(ns + 20000));
     #(20.0 * env.model.core_period);
     env.api.calibrate_time();
+    mark = -1.0;
     run_close(cycle++, SyncSynchronized, 0, 0, "synchronized, masters 20 us behind");
     run_close(cycle++, SyncLost, 0, 0, "synchronized, masters 20 us behind");
     run_close(cycle++, SyncIntegrating, -20000, 200, "lost, masters 20 us behind");
@@ -255,6 +288,13 @@ class hg_steps_tests extends hg_sync_tests;
     // the cycle, so synchronization is enabled after it.
     restart(cycle - 1, -20000);
     run_close(cycle++, SyncIntegrating, 20000, 200, "coldstart, masters 20 us ahead");
+    run_close(cycle++, -1, 0, 20, "aligned");
+
+    // Coldstart with the switch set 48 us back, more than L - D. The first close holds
+    // the frames of the next master cycle, and its step passes over that cycle's close
+    // point 2 us later, so the close after it has the number of the cycle after.
+    restart(cycle - 1, -48000);
+    run_close(cycle++, SyncIntegrating, 48000, 200, "coldstart, masters 48 us ahead");
     run_close(cycle++, -1, 0, 20, "aligned");
 
     if (closes_extra != 0 || shorts_extra != 0)
