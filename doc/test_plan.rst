@@ -20,13 +20,25 @@ fires. Tests that are known to fail are listed in ``dv/known_failures.txt``
 with a reason. They still run, and they are reported, but they do not fail
 the run.
 
-In every test the transmit monitor of each port checks the deficit idle
-count. A gap is counted from the terminate character, or from the character
-after an error character, to the next start character. Every gap must be at
-least 9 bytes, and over any run of consecutive gaps the sum of 12 less each
-gap must not exceed 3. Gaps above 15 bytes and a mean above 12 bytes are
-not flagged, because the monitor cannot tell a transmitter that waits for a
-frame from one that has a frame ready. ``LATE_LAUNCH`` must stay zero, and
+In every test the transmit monitor of each port checks the coding and the
+deficit idle count. Every start character must be on lane 0 or lane 4.
+Between frames only idle, start and error characters may appear. A start is
+followed by six 0x55 bytes and the SFD unless an error character cuts it
+short, and a frame must end with a terminate or error character. A gap is
+counted from the terminate character, or from the character after an error
+character, to the next start character. Every gap must be at least 9 bytes,
+and over any run of consecutive gaps the sum of 12 less each gap must not
+exceed 3. Each error names the port, the byte position on its XGMII and the
+rule.
+
+The monitor cannot tell a transmitter that waits for a frame from one that
+has a frame ready, so the 15-byte maximum and the 12-byte mean are checked
+only in backlog windows, which a test declares on a port where its traffic
+keeps a frame ready. Inside a window every such gap must be 9 to 15 bytes,
+and over any run of them the sum of each gap less 12 must not exceed 3. A
+port with windows fails when no gap was checked in them.
+
+``LATE_LAUNCH`` must stay zero, and
 every TT frame must start within 6.4 ns of its entry, in every test except
 ``sync_late_launch``, which sets the time while a frame that no guard held
 back is on the wire.
@@ -71,17 +83,26 @@ run it.
        free count, so the mark is checked only against what the model bounds.
        It must not exceed any ``FREE_CELLS`` value read about every 100 ns
        during the load, and the peak must be at least the cells of the
-       largest forwarded frame.
+       largest forwarded frame. Each egress has one source, so it is behind
+       by the longest frame it has received. A backlog window on every egress
+       and permutation checks the gaps ahead of frames of under 400 stored
+       bytes that follow a frame of at least 1,400 stored bytes (random), and
+       ahead of the 64-byte frames that follow the first 9,216-byte frame
+       (mix).
    * - ``throughput_random_long``, ``throughput_mix_long``
      - The same load for at least 1 ms per port and permutation (about
        86,000 random frames and 13,000 frames of the mix). Offered and
        forwarded frames, the rate offered and the rate sent per port, and
        the peak buffer occupancy from ``FREE_CELLS_MIN``, checked as in the
-       shorter runs. They take far longer than the other tests and run by
-       ``make test-long``, not by ``make test``.
+       shorter runs, with the same backlog windows. They take far longer
+       than the other tests and run by ``make test-long``, not by
+       ``make test``.
    * - ``line_rate_64``, ``line_rate_69``
      - Line rate on all eight ports with 64-byte frames (119 Mframes/s) and
-       with 69-byte frames, the worst beat and cell overhead.
+       with 69-byte frames, the worst beat and cell overhead. Every egress
+       has one source of frames of one length at a receive rate no higher
+       than its own, so a frame is ready only about when the gap ahead of
+       it ends. These tests declare no backlog window.
    * - ``multicast_all``
      - Sustained multicast to all nine destinations, free cells restored.
    * - ``host_min_size``

@@ -56,6 +56,7 @@ class hg_egress_tests;
       for (int port = 0; port < 8; port++) begin
         env.drivers[port].first_start = 0.0;
         env.monitors[port].reset_window();
+        tests.backlog_begin((port + shift) % 8, mode);
         bytes_before_last[port] = 0;
         load_before_last[port] = 0.0;
         sent[port] = 0;
@@ -72,6 +73,7 @@ class hg_egress_tests;
         end
       end
       env.drain(real'(load_ns) * 3000.0 + 20000000.0, 3000000.0);
+      foreach (env.monitors[port]) env.monitors[port].backlog_end();
 
       // offered rate at the receive side and achieved rate at the destination
       for (int port = 0; port < 8; port++) begin

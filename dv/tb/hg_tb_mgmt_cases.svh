@@ -187,11 +187,7 @@ class hg_mgmt_cases;
       if (outcome.delivered != 0) complete++;
       if ((outcome.delivered | outcome.aborted) == 0) missing++;
     end
-    foreach (env.monitors[port]) begin
-      env.monitors[port].stray_characters = 0;
-      env.monitors[port].short_gaps = 0;
-      env.monitors[port].deficit_errors = 0;
-    end
+    foreach (env.monitors[port]) env.monitors[port].clear_violations();
     foreach (env.error_ended[i]) begin
       hg_frame frame = env.error_ended[i];
       if (frame.egress == HostPort || frame.end_char == 8'hfe) continue;

@@ -436,7 +436,8 @@ class hg_tests;
 
   // every port sends to port + shift, back to back, until each has sent the given bytes
   task run_permutations(int mode, int shifts, int bytes_per_port, output real gbps_min,
-                        output real gbps_max, output real mfps_min, output int frames_sent);
+                        output real gbps_max, output real mfps_min, output int frames_sent,
+                        input bit backlog = 1'b0);
     frames_sent = 0;
     gbps_min = 1.0e9;
     gbps_max = 0.0;
@@ -449,6 +450,7 @@ class hg_tests;
         bytes_before_last[port] = 0;
         frames_before_last[port] = -1;
         env.drivers[port].first_start = 0.0;
+        if (backlog) backlog_begin((port + shift) % 8, mode);
         while (total < bytes_per_port) begin
           int length = random_length(mode);
           hg_frame frame = env.make_frame(stream_mac(100 + (port + shift) % 8), port, length);
@@ -460,6 +462,7 @@ class hg_tests;
         end
       end
       env.drain(real'(bytes_per_port) * 3000.0 + 20000000.0, 3000000.0);
+      foreach (env.monitors[port]) env.monitors[port].backlog_end();
 
       // rate from the first start to the last start, which excludes the last frame
       for (int port = 0; port < 8; port++) begin
@@ -476,6 +479,15 @@ class hg_tests;
       end
     end
   endtask
+
+  // Each egress has one source at a receive rate no higher than its own, so
+  // it is behind only by the longest frame it has received. Frames 9,152
+  // bytes shorter than a jumbo frame, or 1,000 bytes shorter than a frame of
+  // 1,400 bytes or more, are ready before the frame ahead of them ends.
+  function void backlog_begin(int port, int mode);
+    if (mode == 0) env.monitors[port].backlog_begin(1400, 400);
+    else env.monitors[port].backlog_begin(9212, 9212);
+  endfunction
 
   // wire bytes (frame and fcs) of the frame queued last on a port
   function longint unsigned frame_bytes_last(int port);
@@ -496,7 +508,8 @@ class hg_tests;
     foreach (rx_vif[port]) rx_vif[port].period = 6400.0 * (1.0 + 12.5e-6 * port);
     add_port_streams();
     start_sampling();
-    run_permutations(mode, mode == 0 ? 7 : 3, bytes_per_port, gbps_min, gbps_max, mfps_min, frames);
+    run_permutations(mode, mode == 0 ? 7 : 3, bytes_per_port, gbps_min, gbps_max, mfps_min, frames,
+                     1'b1);
     stop_sampling();
     finish_and_check('{100, 101, 102, 103, 104, 105, 106, 107});
     check_free_cells_min(peak);
@@ -547,12 +560,14 @@ class hg_tests;
         env.api.set_share(port, class_code, port == HostPort && class_code == ClassTt ? 7000 : 4,
                           16383);
 
-    // seven ports into port 7
+    // seven ports into port 7, which has a frame ready once its first frame ends
     env.model.buffer_may_drop = 1'b1;
+    env.monitors[7].backlog_begin(1500, 1501);
     for (int port = 0; port < 7; port++)
       for (int i = 0; i < 40; i++)
         env.drivers[port].send(env.make_frame(stream_mac(107), port, 1500));
     env.drain(400000000.0, 5000000.0);
+    env.monitors[7].backlog_end();
     drops = 0;
     foreach (env.model.expects[i]) if (env.model.expects[i].delivered == 0) drops++;
     if (drops == 0) tb_error("no frame was dropped while port 7 was oversubscribed seven times");
@@ -2230,18 +2245,7 @@ class hg_test_runner;
   static function void report(string name, hg_tests tests);
     if (reported) return;
     reported = 1'b1;
-    foreach (tests.env.monitors[port]) begin
-      if (tests.env.monitors[port].short_gaps != 0)
-        tb_error($sformatf("port %0d: %0d gaps under 9 bytes", port,
-                           tests.env.monitors[port].short_gaps));
-      if (tests.env.monitors[port].deficit_errors != 0)
-        tb_error($sformatf(
-                 "port %0d: %0d gaps save more than 3 bytes against a 12-byte mean, the first at byte %0d",
-                 port,
-                 tests.env.monitors[port].deficit_errors,
-                 tests.env.monitors[port].deficit_error_position
-                 ));
-    end
+    foreach (tests.env.monitors[port]) tests.env.monitors[port].report_violations();
     tests.env.close_captures();
     if (tests.results != "") $display("RESULTS %s %s", name, tests.results);
     if (error_count == 0) $display("TEST %s PASS", name);

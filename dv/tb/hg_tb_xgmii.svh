@@ -137,11 +137,32 @@ class hg_xgmii_monitor;
 
   int unsigned        frames;
   int                 short_gaps;
+  string              short_gap_first;
+  int                 misaligned_starts;
+  string              misaligned_first;
+  string              stray_first;
 
   // deficit idle count: no run of consecutive gaps may save more than 3 bytes against 12
   int                 deficit;
   int                 deficit_errors;
   longint unsigned    deficit_error_position;
+  string              deficit_error_first;
+
+  // backlog window, declared by a test whose traffic keeps a frame ready
+  bit                 backlog_armed;
+  bit                 backlog_open;
+  int                 backlog_after;
+  int                 backlog_below;
+  int unsigned        backlog_windows;
+  int unsigned        backlog_gaps;
+  int                 surplus;
+  int                 long_gaps;
+  string              long_gap_first;
+  int                 surplus_errors;
+  string              surplus_error_first;
+  bit                 gap_pending;
+  longint unsigned    gap_bytes;
+  string              gap_where;
 
   // good frames since the last window reset, for rate measurements
   int unsigned        window_frames;
@@ -171,6 +192,7 @@ class hg_xgmii_monitor;
       frame = new(body);
       frame.fcs_ok = fcs == {bytes[$], bytes[$-1], bytes[$-2], bytes[$-3]};
     end
+    check_backlog(error_char || bytes.size() < 4 ? -1 : bytes.size() - 4);
     frame.egress = port;
     frame.end_char = end_char;
     frame.framing_error = state == Preamble;
@@ -199,16 +221,127 @@ class hg_xgmii_monitor;
     return real'(window_frames - 1) / ((window_last - window_first) * 1.0e-6);
   endfunction
 
+  // The window opens at the end of the first frame of at least after_length
+  // stored bytes. A frame shorter than below_length that follows it was
+  // received long before the port finished the frames ahead of it, so the
+  // gap in front of it is one that the transmitter chose with a frame ready.
+  function void backlog_begin(int after_length, int below_length);
+    backlog_armed = 1'b1;
+    backlog_open  = 1'b0;
+    backlog_after = after_length;
+    backlog_below = below_length;
+    backlog_windows++;
+    surplus       = 0;
+    gap_pending   = 1'b0;
+  endfunction
+
+  function void backlog_end();
+    backlog_armed = 1'b0;
+    backlog_open  = 1'b0;
+    gap_pending   = 1'b0;
+  endfunction
+
+  function void clear_violations();
+    stray_characters  = 0;
+    short_gaps        = 0;
+    deficit_errors    = 0;
+    misaligned_starts = 0;
+    long_gaps         = 0;
+    surplus_errors    = 0;
+  endfunction
+
+  function string at_byte(longint unsigned here);
+    return $sformatf("byte %0d (%.1f ns)", here, $realtime / 1000.0);
+  endfunction
+
+  function void note_stray(bit control, bit [7:0] value, longint unsigned here, string where);
+    if (stray_characters == 0)
+      stray_first = $sformatf("%s 0x%02x %s at %s", control ? "control" : "data", value, where,
+                              at_byte(here));
+    stray_characters++;
+  endfunction
+
   // gaps count from the terminate, or from the character after an error character
   function void check_gap(longint unsigned gap, longint unsigned here);
-    if (gap < 9) short_gaps++;
+    if (gap < 9) begin
+      if (short_gaps == 0) short_gap_first = $sformatf("%0d bytes at %s", gap, at_byte(here));
+      short_gaps++;
+    end
     deficit += 12 - int'(gap > 64 ? 64 : gap);
     if (deficit < 0) deficit = 0;
     if (deficit > 3) begin
-      if (deficit_errors == 0) deficit_error_position = here;
+      if (deficit_errors == 0) begin
+        deficit_error_position = here;
+        deficit_error_first = $sformatf("%0d bytes at %s", gap, at_byte(here));
+      end
       deficit_errors++;
       deficit = 3;
     end
+    gap_pending = backlog_open;
+    gap_bytes   = gap;
+    gap_where   = at_byte(here);
+  endfunction
+
+  // The gap ahead of a frame is judged once the frame's length is known. Over
+  // a run of gaps with a frame ready, the deficit idle count lets the gaps
+  // exceed 12 bytes each by at most 3 bytes in all.
+  function void check_backlog(int length);
+    if (gap_pending) begin
+      if (length >= 0 && length < backlog_below) begin
+        backlog_gaps++;
+        if (gap_bytes > 15) begin
+          if (long_gaps == 0)
+            long_gap_first = $sformatf("%0d bytes ahead of a %0d-byte frame at %s", gap_bytes,
+                                       length, gap_where);
+          long_gaps++;
+        end
+        surplus += int'(gap_bytes > 64 ? 64 : gap_bytes) - 12;
+        if (surplus < 0) surplus = 0;
+        if (surplus > 3) begin
+          if (surplus_errors == 0)
+            surplus_error_first = $sformatf("%0d bytes ahead of a %0d-byte frame at %s",
+                                            gap_bytes, length, gap_where);
+          surplus_errors++;
+          surplus = 3;
+        end
+      end else surplus = 0;
+    end
+    gap_pending = 1'b0;
+    if (backlog_armed && length >= backlog_after) backlog_open = 1'b1;
+  endfunction
+
+  function void report_violations();
+    if (backlog_windows != 0) begin
+      $display("port %0d: %0d gaps checked with a frame ready in %0d backlog windows", port,
+               backlog_gaps, backlog_windows);
+      if (backlog_gaps == 0) tb_error($sformatf("port %0d: no gap checked with a frame ready", port));
+    end
+    if (short_gaps != 0)
+      tb_error($sformatf("port %0d: gap under 9 bytes, first %s (%0d gaps)", port,
+                         short_gap_first, short_gaps));
+    if (deficit_errors != 0)
+      tb_error($sformatf(
+               "port %0d: deficit idle count, gaps save more than 3 bytes against a 12-byte mean, first %s (%0d gaps)",
+               port,
+               deficit_error_first,
+               deficit_errors
+               ));
+    if (misaligned_starts != 0)
+      tb_error($sformatf("port %0d: start character not on lane 0 or 4, first %s (%0d starts)",
+                         port, misaligned_first, misaligned_starts));
+    if (stray_characters != 0)
+      tb_error($sformatf("port %0d: coding, first %s (%0d characters)", port, stray_first,
+                         stray_characters));
+    if (long_gaps != 0)
+      tb_error($sformatf("port %0d: gap over 15 bytes with a frame ready, first %s (%0d gaps)",
+                         port, long_gap_first, long_gaps));
+    if (surplus_errors != 0)
+      tb_error($sformatf(
+               "port %0d: mean gap with a frame ready, gaps exceed 12 bytes by more than 3 bytes in all, first %s (%0d gaps)",
+               port,
+               surplus_error_first,
+               surplus_errors
+               ));
   endfunction
 
   task run();
@@ -225,7 +358,11 @@ class hg_xgmii_monitor;
         case (state)
           Idle, Errored: begin
             if (control && value == 8'hfb) begin
-              if (lane != 0 && lane != 4) stray_characters++;
+              if (lane != 0 && lane != 4) begin
+                if (misaligned_starts == 0)
+                  misaligned_first = $sformatf("lane %0d at %s", lane, at_byte(here));
+                misaligned_starts++;
+              end
               if (had_terminate) check_gap(here - terminate_position, here);
               current = new(bytes);
               current.start_lane = lane;
@@ -236,7 +373,7 @@ class hg_xgmii_monitor;
             end else if (control && value == 8'hfe && state == Errored && had_terminate) begin
               terminate_position = here + 1;
             end else if (!(control && (value == 8'h07 || value == 8'hfe))) begin
-              stray_characters++;
+              note_stray(control, value, here, "between frames");
             end
           end
           Preamble: begin
@@ -249,7 +386,8 @@ class hg_xgmii_monitor;
               had_terminate = 1'b1;
               state = Errored;
             end else begin
-              stray_characters++;
+              note_stray(control, value, here, "in the preamble");
+              gap_pending = 1'b0;
               state = Idle;
             end
           end
@@ -262,6 +400,7 @@ class hg_xgmii_monitor;
               had_terminate = 1'b1;
               state = Idle;
             end else begin
+              if (value != 8'hfe) note_stray(control, value, here, "ends a frame");
               end_char = value;
               finish_frame(1'b1);
               terminate_position = here + 1;
