@@ -190,8 +190,14 @@ XGMII transmit
 
 The transmitter sends the start character on lane 0 or lane 4, the preamble,
 the SFD, the frame, the FCS that it generates, and the terminate character.
-Between frames it keeps a deficit idle count, so every gap is 9 to 15 bytes and
-the average gap is 12 bytes. A frame that ends with an error (an uncorrectable
+Between frames it keeps a deficit idle count. A gap is counted from the
+terminate character, or from the character after an error character, to the
+next start character. Every gap is at least 9 bytes, and over any run of
+consecutive gaps they fall short of 12 bytes by at most 3 bytes in all. When
+the next frame has reached the transmitter before the previous one ends and is
+not held for a launch time, the gap is at most 15 bytes, and over any run of
+such gaps they exceed 12 bytes by at most 3 bytes in all, so their average is
+12 bytes. A frame that ends with an error (an uncorrectable
 buffer error, or a reset) has an error character (0xFE, control) in place of
 its remaining bytes, FCS and terminate, followed by idle.
 
