@@ -21,6 +21,7 @@ macro pins unbuffered, and after layout.
 | `CORE_UTILIZATION`, `PLACE_DENSITY`, `MACRO_PLACE_HALO`, `CORE_ASPECT_RATIO`, `CORE_MARGIN` | 40, 0.55, `2 2`, 1, 2 | value for every unit without its own |
 | the first three in `hg_mac` and `hg_ingress_port` | 20, 0.45, `8 4` | the macro pins lie on one edge, so each macro keeps 8 um free for the router to fan them out, and the core grows to make room |
 | `CORE_UTILIZATION` in `hg_mgmt` | 30 | its 5,745 pins need about 550 um of die edge at the pin placer's two-track spacing |
+| `DETAIL_PLACEMENT_ARGS` in `hg_classifier` | `-max_displacement {2000 400}` | its 232 register files leave cells that global placement put inside the macro field further from a free row than the default move limit |
 | `HOLD_SLACK_MARGIN` in `hg_mac` | 20 ps | its XGMII and gray count outputs come straight from flops and meet output hold by only a few ps after repair, which routing takes back |
 | `TNS_END_PERCENT` | 100 | timing repair works on every failing endpoint |
 | `DETAILED_ROUTE_END_ITERATION` | 30 | routing ends with a violation count, which fails the layout check, rather than iterating on stubborn tiles |
@@ -67,17 +68,14 @@ kept apart. `hg_ram_2clk` maps the same way without packing, for
 | `fakeregfile_64x64` | 64 x 64 | 8.36 x 28.0 | 229.3 |
 | `fakeregfile_32x46` | 32 x 46 | 6.08 x 16.8 | 82.4 |
 
-The PDK has a LEF and a liberty view of each macro but no GDS. The LEF
-gives the outline and the signal pins, which lie on M4 at every other track
-along one edge. The liberty view has no logic function and one typical
-condition (0.7 V, 25 °C), used at both corners, and its arcs are fixed at
-218 ps from clock to read data and 50 ps of setup and hold, whatever the
-slew and load. The PDK's Verilog files of the macros do not compile in
-Icarus Verilog, two of them have a single-port pin list, and none applies
-the write mask. `models/` therefore holds behavioral models without delays.
-They assume what the liberty view leaves open, and `hg_ram_1r1w` relies on
-all three: read data holds while `ren_in` is low, the write mask is active
-high, and a read of the line being written returns the old line.
+The PDK gives each macro a LEF, with its signal pins on M4 at every other
+track along one edge, and a liberty view without a logic function, with one
+typical condition (0.7 V, 25 °C) used at both corners and fixed arcs of
+218 ps from clock to read data and 50 ps of setup and hold. It has no GDS,
+and its Verilog models cannot be used, so `models/` holds behavioral models
+without delays. `hg_ram_1r1w` relies on what they assume: read data holds
+while `ren_in` is low, the write mask is active high, and a read of the line
+being written returns the old line.
 
 ## Layout
 
@@ -101,12 +99,11 @@ removed by hand after any other change.
 
 The gate-level tests run the reduced netlist in Icarus Verilog under
 `dv/gl/hg_gl_tb.sv`, without delays and from X in every flop and macro
-line. A test fails on an unknown handshake, response or `irq_o` after reset,
-an unknown `xgmii_txc_o` after `rst_tx_ni`, at core cycle 8,000, after 20
+line. They fail on an unknown handshake, response or `irq_o` after reset, an
+unknown `xgmii_txc_o` after `rst_tx_ni`, at core cycle 8,000, after 20
 errors, on frames 3,000 core cycles late, and after `GL_RESET_TIMEOUT` or
-`GL_FORWARDING_TIMEOUT` (1,800 s and 3,600 s) of wall time. The tests never
-start a synthesis and warn when an RTL file is newer than the netlist.
-`make gl` runs `make gl-reset` and `make gl-forwarding`.
+`GL_FORWARDING_TIMEOUT` (1,800 s and 3,600 s). They never start a
+synthesis and warn when an RTL file is newer than the netlist.
 
 ## Results
 
