@@ -226,6 +226,10 @@ negative slack. The reduced netlist of the gate-level targets has two ports,
 | CI time on two cores | `bash .ci/run` with `CI_JOBS=2` on two pinned cores was last measured on older sources, which ran 45 top-level tests with every test of a mutant row run to its end: 1:42:03, inside the two-hour limit by 18 minutes, with 199.5 CPU minutes. The final sources take 181.3 CPU minutes in `make ci` (coverage run 115.9, mutants 33.3, proof tasks 30.1), because top-level mutant runs now end at their first error (`+STOP_ON_ERROR`) and despite seven more top-level tests, so a two-core run should take about 95 minutes, but it was not measured, because the machine ran layouts and test builds beside it. |
 | Bounded proofs | Buffer conservation passes to depth 32, the cuckoo move check to depth 28 (one insertion with a four-move path), the TT overlap check to depth 28 in the general environment and to depth 32 in a narrowed one (whole scenario reached at step 31), the TT slot checks to depth 18 and 16. Only the guard arithmetic and the epoch properties are proved by k-induction. The overlap check failed its induction step from unreachable states in which the walker's cursor lags time by many cycles, abc pdr ran 10 minutes undecided, and the buffer, cuckoo and slot proofs would need invariants over their RAMs that are not written. Each `.sby` file gives its reason. |
 | Lower-class frames across a step | Frames committed while the cycle position is invalid after a step, a time set or a cycle length change are not guarded, so an entry up to about 7.4 us after the position becomes valid can start late (counted `LATE_LAUNCH`; a sync frame is then cut, as `sync_late_launch` shows). After a time set, or while the rate is corrected, the guard can be up to 1 ns stricter than its written rule (specified). |
+| Counter high words | The carry into the high word of the statistics counters and of `TIME_CONT_HI`, and the latch of `CNT_*_HI`, are not tested, because counters start at zero after a core reset and cannot be preset, and 2^32 bytes take about 0.9 s of simulated time. `high_words` tests the carry and the latch of `TIME_NS_HI` and `ARRIVAL_HI`. |
+| End-of-test comparison | Eleven tests with models of their own (`reconfig_target`, `reconfig_corners`, `reconfig_refusals`, `reconfig_races`, `reconfig_jumbo_commit`, `schedule_start`, `cycle_timing`, `cycle_one_second`, `tt_window_edges`, `sync_reconfig` and `sync_late_launch`) do not run the common comparison of every counter, cell count, ECC log and sync counter with the reference model at their end. |
+| Collection number after a step | The sync environment predicts `SYNC_COLLECTION` from a time read about 5 us after a close. That matches the specification only while no close point lies between the read and the mark, so it would be wrong after a step back of about 5.6 us up to D or a step forward from L - D up to about L - 5.6 us. No test makes such a step, and `sync_negative_step` predicts the number from the mark. |
+| Transmit gap maximum | The maximum gap of 15 bytes and the mean of 12 bytes apply only while the next frame is ready, which the monitor cannot see at the XGMII. They are checked inside windows that `throughput_random`, `throughput_mix`, their long versions and `buffer_exhaustion` declare while their queues are backlogged. The line-rate tests declare none, because each egress port there is fed at no more than its own rate. |
 | Late entries more than a cycle behind | An entry handled more than one cluster cycle after its time gets a launch time a whole number of cycles after its entry time. The frame still leaves at once and is counted late. |
 | Cycle timing not all observable | `reconfig_races` and `cycle_timing` test at exact core cycles the commit point, the stream write window, the end of the retire interval, the step hold (h + 1 and h + 2), a held time set applied in b + 11, the controller's epoch flip in b + 3 (read back in b + 4 and b + 5) and the end of the entry write window. The consumers' view of the flip in b + 5 is not tested, because the flip leaves the bank of every cycle unchanged and shows nowhere outside `hg_top`. The first cycle of the entry write window (s - 1) is not tested either, because the schedule block serves one access at a time, so no later access can reach that cycle. |
 | Long throughput runs | `make test-long` (about 17 and 8 CPU minutes) is outside CI. It last passed on sources before the one-hot held-cell selects of the queue ports and the fix of the sync average's reciprocal, and has not run since. |
