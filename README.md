@@ -232,7 +232,6 @@ negative slack. The reduced netlist of the gate-level targets has two ports,
 | Transmit gap maximum | The maximum gap of 15 bytes and the mean of 12 bytes apply only while the next frame is ready, which the monitor cannot see at the XGMII. They are checked inside windows that `throughput_random`, `throughput_mix`, their long versions and `buffer_exhaustion` declare while their queues are backlogged. The line-rate tests declare none, because each egress port there is fed at no more than its own rate. |
 | Late entries more than a cycle behind | An entry handled more than one cluster cycle after its time gets a launch time a whole number of cycles after its entry time. The frame still leaves at once and is counted late. |
 | Cycle timing not all observable | `reconfig_races` and `cycle_timing` test at exact core cycles the commit point, the stream write window, the end of the retire interval, the step hold (h + 1 and h + 2), a held time set applied in b + 11, the controller's epoch flip in b + 3 (read back in b + 4 and b + 5) and the end of the entry write window. The consumers' view of the flip in b + 5 is not tested, because the flip leaves the bank of every cycle unchanged and shows nowhere outside `hg_top`. The first cycle of the entry write window (s - 1) is not tested either, because the schedule block serves one access at a time, so no later access can reach that cycle. |
-| Long throughput runs | `make test-long` (about 17 and 8 CPU minutes) is outside CI. It last passed on sources before the one-hot held-cell selects of the queue ports and the fix of the sync average's reciprocal, and has not run since. |
 | Area | The ingress ports keep their time snapshots and the per-frame FIFOs under 1,024 bits in flops. Register files are most of the area: 1,088 in the queue manager and 836 in the buffer manager. The areas are those of the PDK's fake register-file views. The held-cell counts for queue link errors make one egress queue port 30,103 cells (`make synth-unit UNIT=hg_queue_port`). |
 | Mutants | Two survivors are waived with reasons in `dv/mutants/mutants.tsv`, the most the requirements allow. M06 (the receive cap flag) is believed equivalent: a two-copy simulation of frames of 9,190 to 9,250 bytes showed no output difference, and a miter proof by k-induction passed outside the repository, but the runner's own miter proof fails because the receiver's unreset data registers start different in the two copies. M43 (the walker's generation count on a reload) is not equivalent at the walker's outputs, and no test shows the difference. M39 and M40 are killed only by `sync_coldstart`. |
 | Coverage exclusions | Function bodies that return from inside an `if` or `case` are excluded, because Verilator 5.052 counts none of their arms, so misses inside them are hidden. |
