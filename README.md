@@ -125,19 +125,20 @@ same for the whole run.
 
 | Target | What it does | Wall time in `make ci` | CPU time |
 |---|---|---|---|
-| `make lint` | Verilator `-Wall` and slang on `hg_top` | 0:41 | 0:30 |
-| `make elab` | Yosys reads the design and rejects latches, loops and bad nets | 1:46 | 1:32 |
+| `make lint` | Verilator `-Wall` and slang on `hg_top` | 0:32 | 0:32 |
+| `make elab` | Yosys reads the design and rejects latches, loops and bad nets | 1:12 | 1:23 |
 | `make test` | Unit testbenches and every top-level test | in `make ci` taken from the coverage run | |
-| `make coverage` | Line and branch coverage of `rtl/` over every test, and the test plan's cover points; in `make ci` also the test verdicts | 43:33 | 115:53 |
-| `make formal` | SymbiYosys proofs, 17 tasks | 0:02 to 7:28 per task | 30:05 in all |
-| `make mutants` | Planted one-line faults, each run against its test | 27:19 | 33:17 |
+| `make coverage` | Line and branch coverage of `rtl/` over every test, and the test plan's cover points; in `make ci` also the test verdicts | 41:31 | 129:48 |
+| `make formal` | SymbiYosys proofs, 17 tasks | 0:01 to 8:21 per task | 33:08 in all |
+| `make mutants` | Planted one-line faults, each run against its test | 24:08 | 34:55 |
 | `make test-long` | The long throughput runs, outside CI | | about 17 and 8 minutes |
 | `make synth`, `make synth-unit UNIT=<unit>`, `make pnr`, `make gl-synth`, `make gl` (`make gl-reset` and `make gl-forwarding`), `make gl-rtl` | Synthesis and timing, layout and gate-level tests (see `syn/README.md`) | outside CI | |
 
 The times are from `bash .ci/run` with an empty `HOME` and `CI_JOBS=5` on
-the final sources, on an 8-core machine that also ran two layouts. The run
-took 43:42 of wall time and 181.3 CPU minutes (user and system), and ran 52
-top-level tests and 11 unit testbench configurations. The two-core run is
+the final sources, on an 8-core machine that also ran a gate-level
+synthesis and test runs. The run took 41:43 of wall time, `make ci` 199.8 CPU
+minutes (user and system), and it ran 57 top-level tests and 11 unit
+testbench configurations. The two-core run is
 described under Known issues.
 
 ## Measured results
@@ -162,7 +163,7 @@ corner. Targets are the requirements'.
 | Residence time added to forwarded sync frames under load, time set while queued | within 6.4 ns | worst 2.65 ns | `make test-sync_residence` |
 | Core clock, post-synthesis, per unit | 575 MHz | each of the eleven units synthesized alone meets setup at the slow corner, least slack +32 ps (table in `syn/README.md`) | `make synth-unit UNIT=...` |
 | Planted one-line faults caught | 30, at most two waived | 43 rows: 39 killed, 2 proved equivalent (M07 by eqy, M05 at its outputs by a miter), 2 waived | `make mutants` |
-| RTL lines and branches run by all tests, and the test plan's cover points | 90% of lines and of branches, every cover point | 98.6% of lines, 97.8% of branches, 42 of 42 cover points | `make coverage` |
+| RTL lines and branches run by all tests, and the test plan's cover points | 90% of lines and of branches, every cover point | 98.6% of lines, 98.0% of branches, 43 of 43 cover points | `make coverage` |
 
 Proofs from `make formal` (SymbiYosys), each at the reduced size given in
 its `.sby` file, one make target per task (`make formal-<task>`). Every task
@@ -198,21 +199,24 @@ at the slow corner, and some units have not passed layout.
 | Whole design synthesized and timed at full size | fails setup at the slow corner by 388.9 ps after pre-placement buffering, on the sources before the one-hot held-cell selects (1,167,890 cells, 836,501 um2); hold fails by 20.8 ps at the fast corner at output ports; not run on the current sources | `make synth` |
 | Units synthesized alone at full size | each of the eleven units synthesized alone meets setup at the slow corner, the least slack +32 ps (`hg_egress_lane`); `hg_scrubber` and `hg_host_port` are synthesized only by their layouts | `make synth-unit UNIT=...` |
 | Layout of `hg_scrubber`, `hg_host_port`, `hg_mac`, `hg_time_base`, `hg_reconfig` | each passes: every net routed, 0 router DRC violations, no negative setup or hold slack at either corner (table in `syn/README.md`) | `make pnr-unit UNIT=...` |
-| Layout of the other eight units | not run on the current sources and constraints (table in `syn/README.md`) | `make pnr` |
+| Layout of the other eight units | not laid out on the current sources and constraints; `hg_classifier` failed detailed placement at the general settings (523 cells left unplaced among its 232 register files) and now has a longer placement move, not yet run through (table in `syn/README.md`) | `make pnr` |
 | Reduced netlist started from X in Icarus leaves reset with every control output known | passes on the current RTL, `READY` at core cycle 542 | `make gl-reset` |
 | Reduced netlist passes the gate-level forwarding test | passes on the current RTL, 5 of 5 frames in 1,660 core cycles | `make gl-forwarding` |
 | The same two tests on the RTL at the reduced sizes | both pass, `READY` at core cycle 542, 5 of 5 frames | `make gl-rtl` |
 
-`make pnr` lays out every unit of `hg_top` one at a time from the one
-`config.mk` and SDC, smallest first. `hg_buffer_manager`, `hg_queue_manager`,
-`hg_mgmt` and `hg_egress_lane` are above 40,000 cells and are laid out at
-reduced sizes: 512 cells for the buffer, 512 cells, 64 streams and two ports
-for the queue manager, 64 streams for the management unit and 64 dispatch
-entries for the egress lane (`syn/README.md`). Each routed unit is timed with
-its extracted parasitics and propagated clocks at both corners, and
-`syn/check_layout.py` fails it on any unrouted net, router DRC violation or
-negative slack. The reduced netlist of the gate-level targets has two ports,
-512 cells, 16 streams, 8 buckets and 16 entries (`make gl-synth`).
+`make pnr` lays out every unit of `hg_top` but the reset synchronizers and
+the transmit cycle counter, one at a time from the one `config.mk` and SDC,
+smallest first. `hg_buffer_manager`, `hg_queue_manager`, `hg_mgmt` and
+`hg_egress_lane` are above 40,000 cells and are laid out at reduced sizes:
+512 cells for the buffer, 512 cells, 64 streams and two ports for the queue
+manager, 64 streams for the management unit and 64 dispatch entries for the
+egress lane (`syn/README.md`). Each routed unit is timed with its extracted
+parasitics and propagated clocks at both corners, and `syn/check_layout.py`
+fails it when the flow did not finish or a report is missing, on any
+unrouted net, router DRC violation or negative slack, on a clock at another
+period, and on an unconstrained port or register. The reduced netlist of the
+gate-level targets has two ports, 512 cells, 16 streams, 8 buckets and 16
+entries (`make gl-synth`).
 
 ## Known issues
 
@@ -223,7 +227,7 @@ negative slack. The reduced netlist of the gate-level targets has two ports,
 | Gate-level tests | The top-level testbench of `dv/tb` needs eight ports and is not run on a netlist. The reduced netlist runs only `make gl-reset` and `make gl-forwarding`, without delays. |
 | Hold at output ports | -26 ps in `hg_mac` (88 endpoints: `rx_count_gray_o`, `xgmii_txd_o`, `xgmii_txc_o`) on flops that drive an output port directly, after synthesis with ideal clocks. The output delays count from the clock's arrival at a flop of the unit, so in layout these ports need about 64 ps of path after their flop, which hold repair adds. |
 | Queue discard double fault | A multicast frame whose copies are discarded in two queues, by two independent uncorrectable queue link errors while it is queued on both, is counted by both discards. `LOST_CELLS` then reads up to that frame's cells too high while other frames are in use, and the admission charge of its ingress port and class up to as many cells too low. Both are exact again once the buffer drains. The limits are specified under Queue link errors and checked by `queue_ecc_double_fault`. |
-| CI time on two cores | `bash .ci/run` with `CI_JOBS=2` on two pinned cores was last measured on older sources, which ran 45 top-level tests with every test of a mutant row run to its end: 1:42:03, inside the two-hour limit by 18 minutes, with 199.5 CPU minutes. The final sources take 181.3 CPU minutes in `make ci` (coverage run 115.9, mutants 33.3, proof tasks 30.1), because top-level mutant runs now end at their first error (`+STOP_ON_ERROR`) and despite seven more top-level tests, so a two-core run should take about 95 minutes, but it was not measured, because the machine ran layouts and test builds beside it. |
+| CI time on two cores | `bash .ci/run` with `CI_JOBS=2` on two pinned cores was last measured on older sources, which ran 45 top-level tests with every test of a mutant row run to its end: 1:42:03, inside the two-hour limit by 18 minutes, with 199.5 CPU minutes. The current sources take 199.8 CPU minutes in `make ci` (coverage run 129.8, mutants 34.9, proof tasks 33.1), so a two-core run should again take about 1 h 45 min, with little margin under the limit. It has not been measured on these sources. |
 | Bounded proofs | Buffer conservation passes to depth 32, the cuckoo move check to depth 28 (one insertion with a four-move path), the TT overlap check to depth 28 in the general environment and to depth 32 in a narrowed one (whole scenario reached at step 31), the TT slot checks to depth 18 and 16. Only the guard arithmetic and the epoch properties are proved by k-induction. The overlap check failed its induction step from unreachable states in which the walker's cursor lags time by many cycles, abc pdr ran 10 minutes undecided, and the buffer, cuckoo and slot proofs would need invariants over their RAMs that are not written. Each `.sby` file gives its reason. |
 | Lower-class frames across a step | Frames committed while the cycle position is invalid after a step, a time set or a cycle length change are not guarded, so an entry up to about 7.4 us after the position becomes valid can start late (counted `LATE_LAUNCH`; a sync frame is then cut, as `sync_late_launch` shows). After a time set, or while the rate is corrected, the guard can be up to 1 ns stricter than its written rule (specified). |
 | Counter high words | The carry into the high word of the statistics counters and of `TIME_CONT_HI`, and the latch of `CNT_*_HI`, are not tested, because counters start at zero after a core reset and cannot be preset, and 2^32 bytes take about 0.9 s of simulated time. `high_words` tests the carry and the latch of `TIME_NS_HI` and `ARRIVAL_HI`. |

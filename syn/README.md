@@ -155,7 +155,7 @@ setup at the fast corner are positive in every routed unit.
 
 | Target | Runs | Result |
 |---|---|---|
-| `make gl-synth` | synthesis of `hg_top` at `GL_SIZES` (two MAC ports, 512 cells, 16 streams, 8 buckets, 16 dispatch entries) into `build/syn/gl/` | 596,614 cells, 109,256 um2, peak memory 3.0 GB |
+| `make gl-synth` | synthesis of `hg_top` at `GL_SIZES` (two MAC ports, 512 cells, 16 streams, 8 buckets, 16 dispatch entries) into `build/syn/gl/` | 598,296 cells, 109,457 um2, peak memory 3.0 GB |
 | `make gl-timing` | timing of that netlist as in `make synth` | not run |
 | `make gl-reset` | reset release, `STATUS` polled until `READY`, `ID` read, 100 more core cycles | passes, `READY` at core cycle 542, every control output known to core cycle 646 |
 | `make gl-forwarding` | two streams written, five frames sent between the two ports and one to an unknown address, every transmitted frame compared with bytes and an FCS computed in the testbench | passes, 5 of 5 frames in 1,660 core cycles, the Icarus build holds 7.1 GB |
