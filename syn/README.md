@@ -144,7 +144,7 @@ The hold figure of `hg_mac` is at flops that drive output ports directly.
 | `hg_ingress_port` | production, port 0 |  |  |  |  |  |  | not run |
 | `hg_sync` | production |  |  |  |  |  |  | not run |
 | `hg_policer` | production |  |  |  |  |  |  | not run |
-| `hg_classifier` | production |  |  |  |  |  |  | not run |
+| `hg_classifier` | production |  |  |  |  |  |  | detailed placement failed without `DETAIL_PLACEMENT_ARGS` (523 cells unplaced); not run with it |
 | `hg_egress_lane` | `DISPATCH_ENTRIES` 64, port 0 |  |  |  |  |  |  | not run |
 | `hg_buffer_manager` | `CELLS` 512 |  |  |  |  |  |  | not run |
 | `hg_queue_manager` | `CELLS` 512, `STREAMS` 64, `QUEUE_PORTS` 2, `SLOT_PORTS` 2 |  |  |  |  |  |  | not run |
