@@ -5,9 +5,17 @@ virtual hg_axis_if host_in_vif;
 virtual hg_axis_if host_out_vif;
 virtual hg_tb_ctrl_if ctrl_vif;
 
+// the sync counters that a test with synchronization enabled can predict, in the order of
+// the drop reasons, SYNC_CLOSES to SYNC_STEPS and SYNC_MASTER_ACCEPTED of every master
+virtual class hg_sync_prediction;
+  pure virtual task expected_counts(output bit [31:0] counts[$]);
+endclass
+
 class hg_api;
   hg_axil_bfm bus;
   hg_model    model;
+
+  hg_sync_prediction sync_prediction;
 
   function new(hg_axil_bfm bfm, hg_model reference);
     bus   = bfm;
@@ -306,20 +314,31 @@ class hg_api;
     end
   endtask
 
-  // the sync counters stay at zero while SYNC_ENABLE has never been set
+  // the sync counters stay at zero while SYNC_ENABLE has never been set, and once it has
+  // they are compared only when the test predicts them
   task check_sync_counts(inout int mismatches);
     bit [15:0] addresses[$];
+    bit [31:0] expected[$];
     bit [31:0] value;
-    if (bus.sync_enable_written) return;
+    if (bus.sync_enable_written && sync_prediction == null) return;
     for (int reason = 0; reason < 6; reason++) addresses.push_back(16'h0b40 + 16'(4 * reason));
     for (int counter = 0; counter < 4; counter++) addresses.push_back(16'h0b60 + 16'(4 * counter));
     for (int id = 0; id < 8; id++) addresses.push_back(16'h0b88 + 16'(16 * id));
+    if (bus.sync_enable_written) sync_prediction.expected_counts(expected);
+    else foreach (addresses[i]) expected.push_back(32'h0);
+    if (expected.size() != addresses.size()) begin
+      mismatches++;
+      tb_error($sformatf("%0d sync counters predicted, %0d read", expected.size(),
+                         addresses.size()));
+      return;
+    end
     foreach (addresses[i]) begin
       bus.read(addresses[i], value);
-      if (value != 0) begin
+      if (value != expected[i]) begin
         mismatches++;
-        tb_error($sformatf("sync counter 0x%04x reads %0d with synchronization never enabled",
-                           addresses[i], value));
+        tb_error($sformatf("sync counter 0x%04x reads %0d, expected %0d%s", addresses[i], value,
+                           expected[i], bus.sync_enable_written ? ""
+                           : " with synchronization never enabled"));
       end
     end
   endtask

@@ -1326,3 +1326,50 @@ class hg_sync_tests;
     );
   endtask
 endclass
+
+// The model's counts up to the last close it judged, and an empty close at every close point
+// from first_close until synchronization is switched off at end_ns. A test hands this to the
+// end-of-test comparison once its masters have stopped and the time base takes no further
+// step, so each later close is short and moves no other counter.
+class hg_sync_idle_closes extends hg_sync_prediction;
+  hg_sync_tests    cases;
+  longint unsigned first_close;
+  longint unsigned end_ns = 64'hffff_ffff_ffff_ffff;
+
+  function new(hg_sync_tests owner, longint unsigned close_ns);
+    cases       = owner;
+    first_close = close_ns;
+  endfunction
+
+  task expected_counts(output bit [31:0] counts[$]);
+    hg_sync_model sync = cases.sync;
+    longint unsigned length = sync.cycle_len;
+    longint unsigned now_ns;
+    longint unsigned last_ns;
+    longint unsigned since_close;
+    longint unsigned idle;
+    realtime sampled;
+
+    // while the unit still closes, keep the reads that follow clear of a close and of the
+    // counter update after it
+    forever begin
+      cases.env.api.read_time(now_ns, sampled);
+      if (now_ns >= end_ns) break;
+      since_close = (now_ns + length - sync.close_delay) % length;
+      if (since_close >= 2000 && since_close + 4000 < length) break;
+      #(3000000.0);
+    end
+    last_ns = now_ns < end_ns ? now_ns : end_ns;
+    idle = last_ns < first_close ? 0 : (last_ns - first_close) / length + 1;
+    if ($test$plusargs("TRACE_SYNC"))
+      tb_info($sformatf("%0d empty closes from %0d ns to %0d ns", idle, first_close, last_ns));
+
+    counts = {};
+    for (int reason = 0; reason < 6; reason++) counts.push_back(sync.verdicts[reason]);
+    counts.push_back(32'(sync.closes + idle));
+    counts.push_back(32'(sync.short_closes + idle));
+    counts.push_back(sync.spread_closes);
+    counts.push_back(sync.steps);
+    for (int id = 0; id < SyncMasters; id++) counts.push_back(sync.accepted[id]);
+  endtask
+endclass

@@ -113,6 +113,7 @@ class hg_sync_reconfig_tests extends hg_reconfig_tests;
     longint step;
     real before_flip;
     real after_flip;
+    hg_sync_idle_closes idle_closes;
 
     // five masters on ports 0 to 4, sending 12.5 us later than in the sync tests so that
     // a close falls between a commit point and its boundary
@@ -302,13 +303,28 @@ class hg_sync_reconfig_tests extends hg_reconfig_tests;
     masters.check_sync_counters();
     foreach (dispatch.feeds[port]) dispatch.feeds[port].be_on = 1'b0;
 
+    // no master sends again, so every later close is empty and short; the held step went
+    // forward by about 1 us, 5 us after the close that asked for it, so the first of them is
+    // the next close point after the current time
+    begin
+      longint unsigned ns;
+      realtime sampled;
+      env.api.read_time(ns, sampled);
+      idle_closes = new(masters, ((ns - sync.close_delay) / sync.cycle_len + 1) * sync.cycle_len
+                        + sync.close_delay);
+      env.api.sync_prediction = idle_closes;
+    end
+
     // the dispatcher seeks again after the step; the first flight entry is 4 us in
     tt.advance_all(cycle_start(boundary) + 200.0);
     follow_rate();
     api.wait_cycle_valid();
     tt.seek(cycle_start(boundary) + real'(step) + 200.0);
 
+    // stopping the schedule also clears SYNC_ENABLE, after which the unit closes nothing
     sched.stop(cycle_start(boundary) + 23500.0);
+    sync.disable_sync();
+    idle_closes.end_ns = longint'(cycle_start(boundary) + 23500.0);
     dispatch.stop_feeds();
     dispatch.finish(streams);
     tests.check_link_errors();
