@@ -51,9 +51,11 @@ model's lost cells, and ``FREE_CELLS`` must come back to 8,192 less them
 within 2,000 reads, because sync masters may still be sending. The four
 words of the ECC log of every RAM without an injected error must read zero,
 and so must the synchronization counters when ``SYNC_ENABLE`` has never been
-written as 1. The reconfiguration, schedule, timing and edge tests, and
-``sync_reconfig`` and ``sync_late_launch``, keep their own checks and do not
-run it.
+written as 1. In ``sync_reconfig``, which enables synchronization, they must
+equal the counts of the synchronization model. Every close after its masters
+have stopped is empty and counts in ``SYNC_CLOSES`` and ``SYNC_SHORT`` alone,
+until ``SYNC_ENABLE`` is cleared. The reconfiguration, schedule, timing and
+edge tests keep their own checks and do not run it.
 
 .. list-table::
    :header-rows: 1
@@ -285,7 +287,10 @@ run it.
        checked within 6.4 ns of its entry in the time that the servo keeps,
        and every frame of a stream in all schedules must leave exactly once.
        The guard, ``ACTIVATED_CYCLE``, every reading, rate and state and every
-       counter are checked against the model.
+       counter are checked against the model. The counter check at the end
+       includes the synchronization counters, which must not move after the
+       last judged close, because no master sends again and stopping the
+       schedule clears ``SYNC_ENABLE`` before the next close point.
    * - ``reconfig_refusals``
      - Every commit refusal (``NOT_STARTED``, ``BUSY``, ``NOT_VALIDATED``,
        ``SHORT_CYCLE`` at 12,351 ns and not at 12,352 ns, ``STEPPED`` at once
@@ -439,7 +444,9 @@ run it.
        ``LATE_LAUNCH`` (0 bytes) and ``SYNC_LATE`` (stored length), the TT
        frame is sent whole once the wire is free and counts as
        ``LATE_LAUNCH`` and ``SENT``. In the next cycle both leave on time,
-       with the sync residence time checked.
+       with the sync residence time checked. The counter check follows, with
+       the synchronization counters at zero, because ``SYNC_ENABLE`` is never
+       set and the unit counts nothing for the sync frames.
    * - ``sync_settings``
      - Writes of ``SYNC_CYCLE_LEN`` and ``SYNC_CLOSE_DELAY`` refused while
        synchronization is enabled, the closes and the open collection still
