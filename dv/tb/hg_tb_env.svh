@@ -318,7 +318,7 @@ class hg_api;
   // they are compared only when the test predicts them
   task check_sync_counts(inout int mismatches);
     bit [15:0] addresses[$];
-    bit [31:0] expected[$];
+    bit [31:0] expected [$];
     bit [31:0] value;
     if (bus.sync_enable_written && sync_prediction == null) return;
     for (int reason = 0; reason < 6; reason++) addresses.push_back(16'h0b40 + 16'(4 * reason));
@@ -328,17 +328,21 @@ class hg_api;
     else foreach (addresses[i]) expected.push_back(32'h0);
     if (expected.size() != addresses.size()) begin
       mismatches++;
-      tb_error($sformatf("%0d sync counters predicted, %0d read", expected.size(),
-                         addresses.size()));
+      tb_error($sformatf("%0d sync counters predicted, %0d read", expected.size(), addresses.size()
+               ));
       return;
     end
     foreach (addresses[i]) begin
       bus.read(addresses[i], value);
       if (value != expected[i]) begin
         mismatches++;
-        tb_error($sformatf("sync counter 0x%04x reads %0d, expected %0d%s", addresses[i], value,
-                           expected[i], bus.sync_enable_written ? ""
-                           : " with synchronization never enabled"));
+        tb_error($sformatf(
+                 "sync counter 0x%04x reads %0d, expected %0d%s",
+                 addresses[i],
+                 value,
+                 expected[i],
+                 bus.sync_enable_written ? "" : " with synchronization never enabled"
+                 ));
       end
     end
   endtask

@@ -310,8 +310,10 @@ class hg_sync_reconfig_tests extends hg_reconfig_tests;
       longint unsigned ns;
       realtime sampled;
       env.api.read_time(ns, sampled);
-      idle_closes = new(masters, ((ns - sync.close_delay) / sync.cycle_len + 1) * sync.cycle_len
-                        + sync.close_delay);
+      idle_closes = new(
+          masters,
+          ((ns - sync.close_delay) / sync.cycle_len + 1) * sync.cycle_len + sync.close_delay
+      );
       env.api.sync_prediction = idle_closes;
     end
 
