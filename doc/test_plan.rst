@@ -51,9 +51,9 @@ model's lost cells, and ``FREE_CELLS`` must come back to 8,192 less them
 within 2,000 reads, because sync masters may still be sending. The four
 words of the ECC log of every RAM without an injected error must read zero,
 and so must the synchronization counters when ``SYNC_ENABLE`` has never been
-written as 1. The reconfiguration, schedule, timing and edge tests, and
-``sync_reconfig`` and ``sync_late_launch``, keep their own checks and do not
-run it.
+written as 1. The reconfiguration and schedule tests, and ``sync_reconfig``
+and ``sync_late_launch``, keep their own checks and do not run it. The timing
+and edge tests run it beside their own checks.
 
 .. list-table::
    :header-rows: 1
@@ -220,8 +220,11 @@ run it.
        whose arrival time falls about 20 ns before and after
        ``window_open`` and ``window_close`` of their stream. The four
        frames inside the window are sent at their entry within 6.4 ns, and
-       the four outside are counted as ``TT_WINDOW``. A window taken from
-       the end of the frame or from the admission decision fails.
+       the four outside are counted as ``TT_WINDOW``, on the ingress rows
+       and as dropped frames of their streams. The entry of the last cycle
+       finds no frame and counts ``TT_EMPTY`` on ports 1 and 2. A window
+       taken from the end of the frame or from the admission decision
+       fails.
    * - ``cycle_one_second``
      - A cluster cycle of 10^9 ns. While stopped, the validator is run at
        1 ns either side of the end of a wrapped interval, of
@@ -235,7 +238,9 @@ run it.
        at that boundary. Six TT frames leave within 6.4 ns of entries at
        offsets from 30,000 ns before the cycle end to 493 ns after it, among
        them a ``next_cycle`` entry of the wrapped window and two full-length
-       frames back to back across the boundary, one from each bank.
+       frames back to back across the boundary, one from each bank. Every
+       entry handled finds its frame, so ``TT_EMPTY`` stays zero, and the
+       rows of streams 705 and 706, which carry no frames, read zero.
    * - ``reconfig_target``
      - Twenty commits among three schedules (maintenance, flight, degraded) in
        a 25 us cycle with BE at line rate into all eight ports. Six TT streams
@@ -362,7 +367,9 @@ run it.
        leaves the bank of every cycle unchanged and is not visible outside
        the switch. The first cycle of the entry write window, s - 1 for a
        write performed in s, is not checked either. The schedule block serves
-       one access at a time, and no later access can reach that cycle.
+       one access at a time, and no later access can reach that cycle. At
+       the end every counter must read zero, the row of stream 0, which the
+       entry writes name, included.
    * - ``reconfig_jumbo_commit``
      - Six activations in a 25 us cycle, each bringing on port 2 or 3 a
        first entry at offset 0 where the old bank's entry was at 3,000 ns.

@@ -585,12 +585,12 @@ class hg_timing_tests;
   endfunction
 
   task run_cycle_timing();
-    int streams[$];
+    // the probe entry names stream 0, whose row must read zero
+    int streams[$] = '{0};
     int shadow;
     longint cycle;
 
     dispatch.setup(TimingCycleNs);
-    env.model.buffer_may_drop = 1'b1;
 
     // empty tables in both banks, so no entry read competes with the validator
     api.validate_expect(0, 1'b0, 0, "empty bank 0");
