@@ -51,9 +51,9 @@ model's lost cells, and ``FREE_CELLS`` must come back to 8,192 less them
 within 2,000 reads, because sync masters may still be sending. The four
 words of the ECC log of every RAM without an injected error must read zero,
 and so must the synchronization counters when ``SYNC_ENABLE`` has never been
-written as 1. The reconfiguration, schedule, timing and edge tests, and
-``sync_reconfig`` and ``sync_late_launch``, keep their own checks and do not
-run it.
+written as 1. ``reconfig_races``, ``reconfig_jumbo_commit``, the schedule,
+timing and edge tests, and ``sync_reconfig`` and ``sync_late_launch``, keep
+their own checks and do not run it.
 
 .. list-table::
    :header-rows: 1
@@ -299,7 +299,11 @@ run it.
        model. The validated state cleared by each kind of bank write, a
        cycle length change and a start, the write locks while running,
        armed and retiring, a start on a bank never validated, and the
-       ``SCHED_STATUS`` fields throughout.
+       ``SCHED_STATUS`` fields throughout. The test ends with the counter
+       check, in which every entry handled while the base schedule runs
+       counts as ``TT_EMPTY``. Starts and stops are placed between the
+       entries, and each time set is held back while an entry is handled
+       within 400 ns of it, so the model knows which entries were handled.
    * - ``reconfig_races``
      - Requests that meet, in a 12,400 ns cycle with a table of 100 entries
        90 ns apart, with every write placed in an exact core cycle. The time

@@ -625,6 +625,40 @@ class hg_reconfig_tests;
     bus.read(RegControl, value);
   endtask
 
+  // a start 10,000 ns into a cycle, so that its seek ends between the entries of the base
+  // schedule, with the model started at the same instant
+  task start_running(int bank);
+    sched.start(bank, cycle_start(api.cycle_now() + 1) + 10000.0);
+  endtask
+
+  // a stop 20,000 ns into a cycle, between the handling times of the base schedule
+  task stop_running(int bank);
+    real at_ns = cycle_start(api.cycle_now()) + 20000.0;
+    if (at_ns < api.now_ns() + 1000.0) at_ns += real'(tt.cycle_len);
+    sched.wait_until(at_ns);
+    sched.write_control(1'b0, bank, 1'b0);
+    tt.stop(at_ns);
+  endtask
+
+  // holds a time set back while an entry is handled within 400 ns of it, because the model
+  // cannot tell on which side of the set such an entry falls
+  task wait_clear();
+    bit near;
+    do begin
+      real at_ns = api.now_ns() + 100.0;
+      near = 1'b0;
+      tt.advance_all(api.now_ns());
+      for (int port = 0; port < MacPorts; port++) begin
+        real handle_ns;
+        if (!tt.cursor_valid[port] || tt.tables[tt.bank_of(tt.cursor_cycle[port])][port].size() == 0)
+          continue;
+        handle_ns = tt.entry_time(port, tt.cursor_cycle[port], tt.cursor_index[port]) - TtLeadNs;
+        if (handle_ns > at_ns - 400.0 && handle_ns < at_ns + 400.0) near = 1'b1;
+      end
+      if (near) dispatch.wait_ns(api.now_ns() + 200.0);
+    end while (near);
+  endtask
+
   task run_refusals();
     hg_schedule base;
     hg_schedule changed;
@@ -638,6 +672,7 @@ class hg_reconfig_tests;
     longint boundary;
     longint unsigned set_ns;
     real base_validate_ns;
+    int empty = 0;
     env.api.calibrate_time();
     sched.set_cycle_len(40000);
     union_streams = '{800, 801, 802, 803, 804, 805, 806, 810, 811};
@@ -824,7 +859,7 @@ class hg_reconfig_tests;
 
     // a start clears the shadow bank's validated state and locks the active bank
     api.validate_expect(1, 1'b0, 0, "bank 1 before the start");
-    sched.write_control(1'b0, 0, 1'b1);
+    start_running(0);
     api.expect_result(SchedResultStarted, "start on bank 0");
     api.expect_status("started on bank 0", 1, 0, 0, 0, 1, 2, 0);
     clear_irq();
@@ -903,7 +938,9 @@ class hg_reconfig_tests;
     // a commit written while the cycle position is worked out again after a time set
     cycle  = api.cycle_now() + 20;
     set_ns = longint'(cycle) * longint'(tt.cycle_len) + 15000;
+    wait_clear();
     api.set_time(set_ns);
+    tt.advance_all(api.now_ns());
     api.commit(cycle + 2, code);
     if (code != RefuseStepped)
       tb_error($sformatf(
@@ -912,6 +949,7 @@ class hg_reconfig_tests;
     if (code == SchedResultArmed) api.command(SchedAbort, 0, resp);
     env.api.calibrate_time();
     api.wait_cycle_valid();
+    tt.seek(real'(set_ns) + 200.0);
     checks++;
 
     // an armed commit locks the shadow bank and refuses a second commit
@@ -949,11 +987,14 @@ class hg_reconfig_tests;
     api.expect_commit(boundary, SchedResultArmed, "commit before a time set");
     clear_irq();
     set_ns = longint'(boundary + 20) * longint'(tt.cycle_len) + 15000;
+    wait_clear();
     api.set_time(set_ns);
+    tt.advance_all(api.now_ns());
     wait_result(RefuseStepped, 2000.0, "time set while armed");
     api.expect_irq(IrqCommitRefused, 1'b1, "time set while armed");
     env.api.calibrate_time();
     api.wait_cycle_valid();
+    tt.seek(real'(set_ns) + 200.0);
     api.expect_status("refused after a time set", 1, 0, 0, 0, 3, 2, 0);
     boundary = api.cycle_now() + 2;
     api.expect_commit(boundary, SchedResultArmed, "commit before the loss of sync");
@@ -963,19 +1004,20 @@ class hg_reconfig_tests;
     sched.write_control(1'b0, 0, 1'b1);
     boundary = api.cycle_now() + 2;
     api.expect_commit(boundary, SchedResultArmed, "commit before a stop");
-    sched.write_control(1'b0, 0, 1'b0);
+    stop_running(0);
     api.expect_result(SchedResultAborted, "stop while armed");
     api.expect_status("stopped while armed", 0, 0, 0, 0, 3, 3, 0);
     checks += 3;
 
     // an activation at the next boundary, committed late in the cycle
-    sched.write_control(1'b0, 0, 1'b1);
+    start_running(0);
     api.expect_result(SchedResultStarted, "second start on bank 0");
     api.validate_expect(1, 1'b1, 0, "shadow bank for the activation");
     boundary = api.cycle_now() + 2;
     sched.wait_until(cycle_start(boundary) - 20000.0);
     clear_irq();
     api.expect_commit(boundary, SchedResultArmed, "commit 20,000 ns before the boundary");
+    tt.activations.push_back(boundary);
     sched.wait_until(cycle_start(boundary) - 2000.0);
     api.expect_status("past the commit point", 1, 0, 0, 1, 3, 0, 0);
     api.expect_result(SchedResultPending, "past the commit point");
@@ -992,16 +1034,21 @@ class hg_reconfig_tests;
     read_control(value);
     if (value[2:1] != 2'b11)
       tb_error($sformatf("CONTROL 0x%08x after a write of ACTIVE_BANK 0", value));
-    sched.write_control(1'b0, 1, 1'b0);
+    stop_running(1);
     api.expect_status("stopped on bank 1", 0, 1, 0, 0, -1, 3, 0);
     checks += 6;
+
+    // every entry handled while running found its slot empty
+    tests.finish_and_check(union_streams);
+    foreach (tt.empty[port]) empty += int'(tt.empty[port].frames);
     tests.results = $sformatf(
         {
           "%0d groups of checks, refusal codes 8 to 15, validation codes 1 to 15, ",
-          "validation of 6 entries and 4,096 streams %.2f us"
+          "validation of 6 entries and 4,096 streams %.2f us, empty entries %0d"
         },
         checks,
-        base_validate_ns / 1000.0
+        base_validate_ns / 1000.0,
+        empty
     );
   endtask
 endclass
