@@ -650,8 +650,8 @@ class hg_reconfig_tests;
       tt.advance_all(api.now_ns());
       for (int port = 0; port < MacPorts; port++) begin
         real handle_ns;
-        if (!tt.cursor_valid[port] || tt.tables[tt.bank_of(tt.cursor_cycle[port])][port].size() == 0)
-          continue;
+        if (!tt.cursor_valid[port]) continue;
+        if (tt.tables[tt.bank_of(tt.cursor_cycle[port])][port].size() == 0) continue;
         handle_ns = tt.entry_time(port, tt.cursor_cycle[port], tt.cursor_index[port]) - TtLeadNs;
         if (handle_ns > at_ns - 400.0 && handle_ns < at_ns + 400.0) near = 1'b1;
       end
