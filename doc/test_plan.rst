@@ -309,7 +309,11 @@ and edge tests run it beside their own checks.
        model. The validated state cleared by each kind of bank write, a
        cycle length change and a start, the write locks while running,
        armed and retiring, a start on a bank never validated, and the
-       ``SCHED_STATUS`` fields throughout.
+       ``SCHED_STATUS`` fields throughout. The test ends with the counter
+       check, in which every entry handled while the base schedule runs
+       counts as ``TT_EMPTY``. Starts and stops are placed between the
+       entries, and each time set is held back while an entry is handled
+       within 400 ns of it, so the model knows which entries were handled.
    * - ``reconfig_races``
      - Requests that meet, in a 12,400 ns cycle with a table of 100 entries
        90 ns apart, with every write placed in an exact core cycle. The time
