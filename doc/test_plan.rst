@@ -542,9 +542,27 @@ run it.
        ``ARRIVAL_HI`` and ``TIME_NS_HI`` read after the change, without a new
        read of their low words, must return the zero latched by the earlier
        reads. New reads then give a high word of 1 and the model's arrival
-       and time within 20 ns. No test reaches the high word of a statistics
-       counter, because counters cannot be preset and 2^32 bytes take about
-       a second of line rate.
+       and time within 20 ns.
+   * - ``counter_carry``
+     - The testbench loads counter rows and continuous time a few frames,
+       bytes or ns below a carry into their high words, through the
+       behavioral RAM of each counter block and the accumulator of the time
+       base, and the model starts from the same values. Each batch sends two
+       100-byte frames of stream 420 from port 0 to port 1 and one 80-byte
+       frame of the stream with a bad FCS. The stream row (frames, bytes and
+       drops) carries in the second batch, the ``FORWARDED`` and ``FCS`` rows
+       of port 0 in the third, and the ``SENT`` row of port 1, from a high
+       word of 1, in the fourth. For the stream row, the ``FORWARDED`` row and
+       the ``SENT`` row, ``CNT_*_LO`` is read just before the carrying batch
+       and ``CNT_*_HI`` just after it without a new ``CNT_SELECT``, and the
+       high words must be those of the copy taken before the carry. Every
+       loaded row read after each batch must match the model in all 64 bits.
+       Continuous time is loaded 30 us below the carry. ``TIME_CONT_LO``
+       latched 2 us before the carry must be within 5 ns of the model, and
+       ``TIME_CONT_HI`` read 2 us after it must return the latched zero, while
+       eight frames 1 us apart cross the carry. A new read then gives a high
+       word of 1 and the model's continuous time within 5 ns. Every frame and
+       counter is then compared with the model.
 
 Unit testbenches and proofs
 ---------------------------

@@ -17,7 +17,7 @@ TESTS := forwarding registers buffer_exhaustion throughput_random throughput_mix
 	cycle_timing sync_reconfig cycle_one_second tt_window_edges sync_eight_masters sync_lost_step time_increment \
 	sync_negative_step \
 	arrival_rx_reset reset_tx_first_cycle servo_step_schedule \
-	high_words
+	high_words counter_carry
 
 # about 17 and 8 CPU minutes, so they run by make test-long and not by make test
 LONG_TESTS := throughput_random_long throughput_mix_long
@@ -63,7 +63,8 @@ tt_accuracy_ARGS := +CORE_PPM=100
 TB_SOURCES := $(HG_ROOT)/dv/tb/hg_tb_pkg.sv $(HG_ROOT)/dv/tb/hg_xgmii_if.sv $(HG_ROOT)/dv/tb/hg_axil_if.sv \
 	$(HG_ROOT)/dv/tb/hg_axis_if.sv $(HG_ROOT)/dv/tb/hg_tb_ctrl_if.sv $(HG_ROOT)/dv/tb/hg_tb_top.sv \
 	$(HG_ROOT)/dv/tb/hg_tb_guard_check.sv $(HG_ROOT)/dv/tb/hg_tb_slot_check.sv \
-	$(HG_ROOT)/dv/tb/hg_tb_buffer_check.sv $(HG_ROOT)/dv/tb/hg_tb_epoch_check.sv $(HG_ROOT)/dv/tb/hg_tb_cuckoo_check.sv
+	$(HG_ROOT)/dv/tb/hg_tb_buffer_check.sv $(HG_ROOT)/dv/tb/hg_tb_epoch_check.sv $(HG_ROOT)/dv/tb/hg_tb_cuckoo_check.sv \
+	$(HG_ROOT)/dv/tb/hg_tb_backdoor.sv
 TB_DEPENDS := $(TB_SOURCES) $(wildcard $(HG_ROOT)/dv/tb/*.svh) $(wildcard $(HG_ROOT)/rtl/*/*.sv) \
 	$(wildcard $(HG_ROOT)/rtl/*/*.svh) $(HG_ROOT)/rtl/hg_top.f
 CASE_SCRIPTS := $(wildcard $(HG_ROOT)/dv/tests/cases/*.py)

@@ -7,3 +7,4 @@ coverage_off -file "*dv/tb/hg_tb_pkg.sv"
 coverage_off -file "*dv/tb/*.svh"
 coverage_off -file "*dv/tb/hg_*_if.sv"
 coverage_off -file "*dv/tb/hg_tb_*_check.sv"
+coverage_off -file "*dv/tb/hg_tb_backdoor.sv"

@@ -12,4 +12,10 @@ interface hg_tb_ctrl_if (
   logic    irq;
   // buffer read requests withheld per port
   logic [8:0] read_hold;
+
+  // backdoor loads of counter rows and continuous time
+  int           load_count = 0;
+  int           load_target;
+  int           load_row;
+  logic [191:0] load_value;
 endinterface

@@ -5,6 +5,14 @@ virtual hg_axis_if host_in_vif;
 virtual hg_axis_if host_out_vif;
 virtual hg_tb_ctrl_if ctrl_vif;
 
+// targets of the testbench backdoor, the counter blocks numbered as in CNT_SELECT
+typedef enum int {
+  LoadIngress    = 0,
+  LoadEgress     = 1,
+  LoadStream     = 2,
+  LoadContinuous = 3
+} hg_load_e;
+
 class hg_api;
   hg_axil_bfm bus;
   hg_model    model;
@@ -186,6 +194,41 @@ class hg_api;
     bit [31:0] high;
     bus.read(reg_arrival_lo(port), low);
     bus.read(reg_arrival_lo(port) + 4, high);
+    ns = {high, low};
+  endtask
+
+  // backdoor loads, each mirrored in the model
+  task load_counter(hg_load_e block, int row, hg_counter_t value);
+    @(negedge ctrl_vif.clk_core);
+    ctrl_vif.load_target = block;
+    ctrl_vif.load_row = row;
+    ctrl_vif.load_value = {value.drops, value.bytes, value.frames};
+    ctrl_vif.load_count = ctrl_vif.load_count + 1;
+    case (block)
+      LoadIngress: model.ingress_preset[row/16][row%16] = value;
+      LoadEgress:  model.egress_preset[row/EgressKinds][row%EgressKinds] = value;
+      default: model.stream_preset[row] = value;
+    endcase
+  endtask
+
+  // The accumulator is three register stages ahead of the time bus, so the
+  // loaded value is the time of the third cycle after the load.
+  task load_continuous(longint unsigned ns);
+    @(negedge ctrl_vif.clk_core);
+    ctrl_vif.load_target = LoadContinuous;
+    ctrl_vif.load_value = 192'(ns);
+    ctrl_vif.load_count = ctrl_vif.load_count + 1;
+    model.continuous_time_origin = $realtime + 2.5 * model.core_period;
+    model.continuous_origin_ns = real'(ns);
+  endtask
+
+  task read_continuous(output longint unsigned ns, output realtime sampled);
+    bit [31:0] low;
+    bit [31:0] high;
+    bus.read(RegTimeNsLo, low);
+    sampled = bus.last_address_time + model.core_period;
+    bus.read(RegTimeContLo, low);
+    bus.read(RegTimeContHi, high);
     ns = {high, low};
   endtask
 

@@ -104,6 +104,15 @@ class hg_model;
   hg_counter_t           egress_count         [AllPorts]          [EgressKinds];
   hg_counter_t           stream_count[int];
 
+  // rows loaded into the switch by the testbench backdoor, where counting starts
+  hg_counter_t           ingress_preset       [AllPorts]          [      16];
+  hg_counter_t           egress_preset        [AllPorts]          [EgressKinds];
+  hg_counter_t           stream_preset[int];
+
+  // continuous time, once loaded by the backdoor
+  realtime               continuous_time_origin;
+  real                   continuous_origin_ns;
+
   // time-triggered frames, when a schedule model is attached
   hg_tt_model            tt;
 
@@ -112,7 +121,14 @@ class hg_model;
     for (int bank = 0; bank < 2; bank++) begin
       foreach (be_burst[bank][p]) be_burst[bank][p] = 16384;
     end
+    clear_presets();
     reset_state();
+  endfunction
+
+  function void clear_presets();
+    foreach (ingress_preset[p, r]) ingress_preset[p][r] = '{default: 0};
+    foreach (egress_preset[p, k]) egress_preset[p][k] = '{default: 0};
+    stream_preset.delete();
   endfunction
 
   function void reset_state();
@@ -140,6 +156,10 @@ class hg_model;
 
   function real ns_at(realtime t);
     return ns_origin + (t - time_origin) / core_period * ns_per_cycle;
+  endfunction
+
+  function real continuous_at(realtime t);
+    return continuous_origin_ns + (t - continuous_time_origin) / core_period * ns_per_cycle;
   endfunction
 
   static function bit [59:0] make_key(bit [47:0] mac, bit [11:0] vid);
@@ -450,11 +470,11 @@ class hg_model;
   // settle every outcome and build the expected counters
   function void finish();
     foreach (ingress_count[p, r]) begin
-      ingress_count[p][r] = '{default: 0};
+      ingress_count[p][r] = ingress_preset[p][r];
       ingress_bytes_unknown[p][r] = 1'b0;
     end
-    foreach (egress_count[p, k]) egress_count[p][k] = '{default: 0};
-    stream_count.delete();
+    foreach (egress_count[p, k]) egress_count[p][k] = egress_preset[p][k];
+    stream_count = stream_preset;
     foreach (expects[i]) begin
       hg_expect outcome = resolve(expects[i]);
       bit [8:0] seen = outcome.delivered | outcome.aborted | outcome.egress_dropped;
@@ -545,6 +565,7 @@ class hg_model;
   function void forget_all();
     expects.delete();
     lists.delete();
+    clear_presets();
   endfunction
 
   // LOST_CELLS once every frame has left. A frame with a discarded copy is

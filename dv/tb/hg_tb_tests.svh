@@ -2219,7 +2219,7 @@ class hg_test_runner;
         hg_audit_tests audit = new(tests);
         audit.run(name);
       end
-      "high_words": begin
+      "high_words", "counter_carry": begin
         hg_count_tests counts = new(tests);
         counts.run(name);
       end

@@ -153,6 +153,8 @@ module hg_tb_top;
     end
   end
 
+  hg_tb_backdoor u_backdoor (.ctrl(ctrl));
+
   initial begin
     ctrl_vif = ctrl;
     axil_vif = axil;
