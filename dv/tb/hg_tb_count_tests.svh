@@ -214,13 +214,14 @@ class hg_count_tests;
     carry_row(LoadIngress, rows[1], blocks, rows, 2);
     carry_row(LoadEgress, rows[3], blocks, rows, 3);
 
-    // continuous time 30 us below the carry, its low word read 2 us before
-    // the carry and its high word 2 us after it, while frames keep flowing
-    env.api.load_continuous(carry - 30000);
-    wait_until_continuous(real'(carry) - 2000.0);
+    // continuous time 5 us below the carry, its low word read 1 us before
+    // the carry and its high word 1 us after it, while frames keep flowing
+    env.api.load_continuous(carry - 5000);
+    wait_until_continuous(real'(carry) - 1000.0);
     env.bus.read(RegTimeNsLo, low);
     sampled = env.bus.last_address_time + env.model.core_period;
     latched = longint'(env.model.continuous_at(sampled));
+    if (latched >= carry) tb_error($sformatf("TIME_NS_LO read at %0d ns, after the carry", latched));
     env.bus.read(RegTimeContLo, low);
     expect_near("TIME_CONT_LO before the carry", {latched[63:32], low},
                 env.model.continuous_at(sampled), 5.0);
@@ -230,7 +231,7 @@ class hg_count_tests;
         #(1000000.0);
       end
       begin
-        wait_until_continuous(real'(carry) + 2000.0);
+        wait_until_continuous(real'(carry) + 1000.0);
         env.bus.read(RegTimeContHi, high);
         expect_word("TIME_CONT_HI after the carry", high, latched[63:32]);
         before_error = real'({high, low}) - env.model.continuous_at(sampled);
