@@ -125,7 +125,7 @@ class hg_count_tests;
     if (seen != expected) tb_error($sformatf("%s 0x%08x, expected 0x%08x", what, seen, expected));
   endtask
 
-  // two frames of stream 1 and one with a bad FCS into port 0, then the
+  // two frames of stream 420 and one with a bad FCS into port 0, then the
   // model's counts once they have left
   task send_batch();
     hg_frame frame;
