@@ -83,6 +83,10 @@ class hg_model;
   bit                    discard_allowed;
   bit             [ 8:0] discard_ports                                        = 9'h1ff;
 
+  // ingress port and class pairs (16 p + class) whose frames buffer admission may refuse while
+  // buffer_may_drop is set, every pair while it is empty
+  bit                    buffer_drop_pairs[int];
+
   // frames that may see either record of one stream: those starting up to either_until
   int                    either_stream                                        = -1;
   realtime               either_until;
@@ -341,7 +345,7 @@ class hg_model;
       bucket[ingress] -= real'(data.size());
     end
 
-    if (buffer_may_drop) outcome.allowed |= 16'(1 << ReasonBuffer);
+    if (buffer_may_refuse(ingress, record.class_code)) outcome.allowed |= 16'(1 << ReasonBuffer);
     outcome.abort_allowed = abort_allowed || reset_drop_allowed || underrun_allowed;
     outcome.underrun_allowed = underrun_allowed;
     outcome.reset_drop_allowed = reset_drop_allowed;
@@ -355,6 +359,11 @@ class hg_model;
       if (record.port_mask[port] && !(tt != null && tt.lower_dropped(outcome, port)))
         lists[list_key(port, ingress, outcome.queue)].push_back(outcome);
     end
+  endfunction
+
+  function bit buffer_may_refuse(int ingress, int class_code);
+    if (!buffer_may_drop) return 1'b0;
+    return buffer_drop_pairs.size() == 0 || buffer_drop_pairs.exists(16 * ingress + class_code);
   endfunction
 
   // the word that carries an error end may hold bytes that are not the frame's own,
