@@ -51,9 +51,9 @@ model's lost cells, and ``FREE_CELLS`` must come back to 8,192 less them
 within 2,000 reads, because sync masters may still be sending. The four
 words of the ECC log of every RAM without an injected error must read zero,
 and so must the synchronization counters when ``SYNC_ENABLE`` has never been
-written as 1. The reconfiguration, schedule, timing and edge tests, and
-``sync_reconfig`` and ``sync_late_launch``, keep their own checks and do not
-run it.
+written as 1. The reconfiguration tests other than ``reconfig_races`` and
+``reconfig_jumbo_commit``, the timing and edge tests, and ``sync_reconfig`` and
+``sync_late_launch``, keep their own checks and do not run it.
 
 .. list-table::
    :header-rows: 1
@@ -331,7 +331,10 @@ run it.
        b + 9,426 (OKAY), where b is the first cycle at the boundary. Frames
        of a stream routed differently in the two banks, arriving up to 2 us
        before each boundary (also from the host) and after it, must leave by
-       the record of their arrival cycle.
+       the record of their arrival cycle. The test ends with the counter
+       check, which also reads the rows of the table's streams and of the
+       written stream (zero, they have no key). Buffer admission may refuse
+       no frame, because every egress port is fed by one ingress port.
    * - ``cycle_timing``
      - The step hold, the epoch flip, a held time set and the entry write
        window at exact core cycles, in a 12,400 ns cycle with empty tables
@@ -370,14 +373,19 @@ run it.
        wire from 300 ns to 7,300 ns ahead of it (in steps of 1,400 ns over
        the commits) with two more queued behind it, over BE0 at line rate.
        Every TT start within 6.4 ns of its entry time, the guard of every
-       entry, every frame and counter against the model.
+       entry, every frame and counter against the model. Only the BE0 frames
+       of ports 1 and 2 may be refused by buffer admission. The jumbo frames
+       leave by strict priority between commits and the TT frames use a few
+       cells, so neither reaches the shared threshold of its port and class.
    * - ``schedule_start``
      - Five starts of the schedule while two ports send 9,216-byte frames
        into port 2. An entry 12,330 ns after each start (just past the
        start margin) must send its frame within 6.4 ns and without
        ``LATE_LAUNCH``. An entry 4,000 ns after the start is passed over,
        neither sent nor counted, and its frame is discarded as ``TT_LATE``
-       by the stream's entry in the next cycle.
+       by the stream's entry in the next cycle. Every frame and counter
+       against the model. Only the 9,216-byte frames of ports 0 and 1 may be
+       refused by buffer admission, never a TT frame.
    * - ``host_tkeep``
      - Host input frames with a hole in ``tkeep``, an empty last beat, a
        partial beat before the last or a last beat not starting at byte 0,

@@ -248,13 +248,16 @@ class hg_sched_tests;
     port_streams(streams);
     banked_stream(EpochStream, 0, 9'h010, 9'h020);
     streams.push_back(EpochStream);
-    env.model.buffer_may_drop = 1'b1;
 
     // same table on port 0 in both banks
     plan = race_schedule();
     foreach (plan.records[stream]) plan_streams.push_back(stream);
     api.load(0, plan, plan_streams);
     api.load(1, plan, plan_streams);
+
+    // the table's streams and the written stream have no key, so their rows must read zero
+    foreach (plan_streams[i]) streams.push_back(plan_streams[i]);
+    streams.push_back(WriteStream);
     api.validate_expect(0, 1'b0, 0, "race schedule in bank 0");
 
     // the seek after the start reads 200 entries, one per core cycle, and holds an entry read
@@ -761,7 +764,12 @@ class hg_sched_tests;
     reconfig.union_streams = tt_streams;
     insert_keys(tt_streams);
     foreach (tt_streams[i]) streams.push_back(tt_streams[i]);
+
+    // only the BE0 load of ports 1 and 2 outruns its egress port long enough to pass the shared
+    // threshold, because the jumbo frames leave by strict priority between commits
     env.model.buffer_may_drop = 1'b1;
+    env.model.buffer_drop_pairs[16 * 1 + 0] = 1'b1;
+    env.model.buffer_drop_pairs[16 * 2 + 0] = 1'b1;
 
     // ingress to wire latency
     probe = env.make_frame(stream_mac(975), 0, 9212);
@@ -912,7 +920,11 @@ class hg_sched_tests;
     sched.load_tables(0);
     sched.validate_and_compare(0);
     foreach (tt_streams[i]) streams.push_back(tt_streams[i]);
+
+    // only the jumbo frames of ports 0 and 1 can reach the shared threshold
     env.model.buffer_may_drop = 1'b1;
+    env.model.buffer_drop_pairs[16 * 0 + 0] = 1'b1;
+    env.model.buffer_drop_pairs[16 * 1 + 0] = 1'b1;
 
     // jumbo backlog on port 2
     for (int port = 0; port < 2; port++) begin
