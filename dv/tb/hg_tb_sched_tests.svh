@@ -768,8 +768,7 @@ class hg_sched_tests;
     // only the BE0 load of ports 1 and 2 outruns its egress port long enough to pass the shared
     // threshold, because the jumbo frames leave by strict priority between commits
     env.model.buffer_may_drop = 1'b1;
-    env.model.buffer_drop_pairs[16 * 1 + 0] = 1'b1;
-    env.model.buffer_drop_pairs[16 * 2 + 0] = 1'b1;
+    for (int port = 1; port <= 2; port++) env.model.buffer_drop_pairs[16*port+0] = 1'b1;
 
     // ingress to wire latency
     probe = env.make_frame(stream_mac(975), 0, 9212);
@@ -923,8 +922,7 @@ class hg_sched_tests;
 
     // only the jumbo frames of ports 0 and 1 can reach the shared threshold
     env.model.buffer_may_drop = 1'b1;
-    env.model.buffer_drop_pairs[16 * 0 + 0] = 1'b1;
-    env.model.buffer_drop_pairs[16 * 1 + 0] = 1'b1;
+    for (int port = 0; port <= 1; port++) env.model.buffer_drop_pairs[16*port+0] = 1'b1;
 
     // jumbo backlog on port 2
     for (int port = 0; port < 2; port++) begin

@@ -391,7 +391,8 @@ class hg_tt_model;
       return;
     end
 
-    if (model.buffer_may_refuse(ingress, record.class_code)) outcome.allowed |= 16'(1 << ReasonBuffer);
+    if (model.buffer_may_refuse(ingress, record.class_code))
+      outcome.allowed |= 16'(1 << ReasonBuffer);
     outcome.abort_allowed = model.abort_allowed;
     outcome.mask = room;
     if (record.pcp_rewrite && outer_tag) data[14] = {record.pcp, data[14][4:0]};
