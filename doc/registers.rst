@@ -65,7 +65,9 @@ The read and write channels are independent. A read and a write of the same
 register performed in the same cycle return the value held before the write.
 A read whose address is sent after the write response has been received always
 returns the written value. Reads never clear or change a register, except that
-reading the low word of a 64-bit register latches its high word.
+reading the low word of a 64-bit register latches its high word. The counter
+registers ``CNT_*`` have no such latch, because both words come from the copy
+taken by the last ``CNT_SELECT`` write.
 
 .. list-table:: Access types
    :header-rows: 1
@@ -671,7 +673,9 @@ that is still waiting in an input FIFO is counted later. The copy is taken
 between two updates and is never delayed by events. A write of
 ``CNT_SELECT`` with a row or block out of range completes with SLVERR and
 changes nothing. A write while a copy is in progress waits for the copy to
-finish. ``CNT_DROPS_*`` read zero for ingress and egress rows.
+finish. ``CNT_DROPS_*`` read zero for ingress and egress rows. A high word
+read after a new ``CNT_SELECT`` write belongs to the new copy, whichever low
+word was read before it.
 
 Every block accepts one update per core cycle. The event sources are held back
 by their ready signals, never dropped, when more arrive than the block can

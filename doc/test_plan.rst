@@ -583,7 +583,9 @@ and edge tests run it beside their own checks.
        and ``CNT_*_HI`` just after it without a new ``CNT_SELECT``, and the
        high words must be those of the copy taken before the carry. Every
        loaded row read after each batch must match the model in all 64 bits.
-       Continuous time is loaded 5 us below the carry. ``TIME_CONT_LO``
+       The low words of the stream row are then read, ``CNT_SELECT`` is
+       written for the ``SENT`` row, and the high words must be those of the
+       ``SENT`` row. Continuous time is loaded 5 us below the carry. ``TIME_CONT_LO``
        latched 1 us before the carry must be within 5 ns of the model, and
        ``TIME_CONT_HI`` read 1 us after it must return the latched zero, while
        eight frames 1 us apart cross the carry. A new read then gives a high

@@ -179,6 +179,27 @@ class hg_count_tests;
     check_rows($sformatf("after batch %0d", batch), blocks, rows);
   endtask
 
+  // A high word read after a new CNT_SELECT belongs to the new row, even
+  // though the low word read before it came from another row.
+  task switch_rows(hg_load_e first_block, int first_row, hg_load_e second_block, int second_row);
+    hg_counter_t first = model_row(first_block, first_row);
+    hg_counter_t second = model_row(second_block, second_row);
+    bit [31:0] value;
+
+    if (first.frames[63:32] == second.frames[63:32] || first.bytes[63:32] == second.bytes[63:32])
+      tb_error("rows of the select switch have equal high words");
+    env.bus.write(RegCntSelect, 32'(first_row) | 32'(int'(first_block) << 16));
+    env.bus.read(RegCntFramesLo, value);
+    expect_word("CNT_FRAMES_LO of the first row", value, first.frames[31:0]);
+    env.bus.read(RegCntBytesLo, value);
+    expect_word("CNT_BYTES_LO of the first row", value, first.bytes[31:0]);
+    env.bus.write(RegCntSelect, 32'(second_row) | 32'(int'(second_block) << 16));
+    env.bus.read(RegCntFramesHi, value);
+    expect_word("CNT_FRAMES_HI after a new select", value, second.frames[63:32]);
+    env.bus.read(RegCntBytesHi, value);
+    expect_word("CNT_BYTES_HI after a new select", value, second.bytes[63:32]);
+  endtask
+
   // counter rows and continuous time loaded a few frames, bytes and ns below
   // a carry into their high words
   task run_counter_carry();
@@ -213,6 +234,7 @@ class hg_count_tests;
     carry_row(LoadStream, rows[0], blocks, rows, 1);
     carry_row(LoadIngress, rows[1], blocks, rows, 2);
     carry_row(LoadEgress, rows[3], blocks, rows, 3);
+    switch_rows(LoadStream, rows[0], LoadEgress, rows[3]);
 
     // continuous time 5 us below the carry, its low word read 1 us before
     // the carry and its high word 1 us after it, while frames keep flowing
