@@ -51,10 +51,12 @@ model's lost cells, and ``FREE_CELLS`` must come back to 8,192 less them
 within 2,000 reads, because sync masters may still be sending. The four
 words of the ECC log of every RAM without an injected error must read zero,
 and so must the synchronization counters when ``SYNC_ENABLE`` has never been
-written as 1. In ``sync_reconfig``, which enables synchronization, they must
-equal the counts of the synchronization model. Every close after its masters
-have stopped is empty and counts in ``SYNC_CLOSES`` and ``SYNC_SHORT`` alone,
-until ``SYNC_ENABLE`` is cleared. The reconfiguration, schedule, timing and
+written as 1. In the tests that enable synchronization and follow its closes
+(``sync_target``, ``sync_faulty``, ``sync_coldstart``, ``sync_checks``,
+``sync_eight_masters``, ``sync_lost_step``, ``sync_negative_step`` and
+``sync_reconfig``), they must equal the counts of the synchronization model.
+Every close after the masters have stopped is empty and counts in
+``SYNC_CLOSES`` and ``SYNC_SHORT`` alone, until ``SYNC_ENABLE`` is cleared. The reconfiguration, schedule, timing and
 edge tests keep their own checks and do not run it.
 
 .. list-table::
@@ -404,7 +406,8 @@ edge tests keep their own checks and do not run it.
        switch time stays within 20 ns of the correct masters' midpoint.
        Every reading, average, rate, state and counter against the model,
        and ``SYNC_STEPS`` after every close, as in every test that follows
-       the closes.
+       the closes. Its counter check at the end includes the synchronization
+       counters, which count the closes after the last master cycle as short.
    * - ``sync_faulty``
      - A master sending two readings per cycle inside the acceptance window,
        another master's identifier from a foreign port and from a foreign
@@ -434,7 +437,8 @@ edge tests keep their own checks and do not run it.
        tags, unicast and multicast, under line-rate BE load, and sync frames
        queued behind a 9,212-byte frame while the time is set forward by 1 s
        and back by 3 ms. The forwarded correction equals the received one
-       plus the residence time within 6.4 ns.
+       plus the residence time within 6.4 ns. The synchronization counters
+       read zero in the counter check, because ``SYNC_ENABLE`` is never set.
    * - ``sync_late_launch``
      - Port 2 carries the entries of a TT sync frame and a TT frame in a
        50 us cycle. A 9,212-byte BE frame is committed under the guard of each

@@ -120,6 +120,7 @@ class hg_servo_tests extends hg_sync_tests;
       end
       cycle++;
     end
+    predict_idle_closes();
     check_sync_counters();
     tests.finish_and_check('{300, 301, 302, 303, 304, 305, 306, 307});
   endtask

@@ -296,6 +296,7 @@ class hg_steps_tests extends hg_sync_tests;
     restart(cycle - 1, -48000);
     run_close(cycle++, SyncIntegrating, 48000, 200, "coldstart, masters 48 us ahead");
     run_close(cycle++, -1, 0, 20, "aligned");
+    predict_idle_closes();
 
     if (closes_extra != 0 || shorts_extra != 0)
       tb_error($sformatf("%0d closes and %0d short closes that no master cycle accounts for",

@@ -56,6 +56,7 @@ function automatic int unsigned sync_hash(int unsigned a, int unsigned b);
 endfunction
 
 typedef class hg_sync_model;
+typedef class hg_sync_idle_closes;
 
 class hg_sync_master;
   hg_sync_model    model;
@@ -756,6 +757,24 @@ class hg_sync_tests;
       mismatch($sformatf("%s: SYNC_STATUS.BAD %0d, model %0d", when, value[15:12], sync.bad));
   endtask
 
+  // No master sends after the last judged close, so from the next close point on every
+  // close is empty and short. The time is read after that close and its step, and at
+  // least 2 us before the next point.
+  task predict_idle_closes();
+    hg_sync_idle_closes idle_closes;
+    longint unsigned ns;
+    longint unsigned next_close;
+    realtime sampled;
+    env.api.read_time(ns, sampled);
+    next_close = ((ns - sync.close_delay) / sync.cycle_len + 1) * sync.cycle_len
+        + sync.close_delay;
+    if (next_close - ns < 2000)
+      tb_error($sformatf("idle closes predicted at %0d ns, %0d ns before a close point", ns,
+                         next_close - ns));
+    idle_closes = new(this, next_close);
+    env.api.sync_prediction = idle_closes;
+  endtask
+
   // every counter of the unit against the model
   task check_sync_counters();
     bit [31:0] value;
@@ -890,6 +909,7 @@ class hg_sync_tests;
       sample_target(index >= 9, late_ns, late_at);
       cycle++;
     end
+    predict_idle_closes();
     check_sync_counters();
     tests.finish_and_check('{300, 301, 302, 303, 304});
     tests.results = $sformatf(
@@ -946,6 +966,7 @@ class hg_sync_tests;
       sample_target(index >= 9, late_ns, late_at);
       cycle++;
     end
+    predict_idle_closes();
     check_sync_counters();
     tests.finish_and_check('{300, 301, 302, 303, 304, 305, 306});
     if (sync.verdicts[DropDuplicate] == 0 || sync.verdicts[DropSource] == 0)
@@ -1048,6 +1069,7 @@ class hg_sync_tests;
       end
       cycle++;
     end
+    predict_idle_closes();
     check_sync_counters();
     if (sync.state != SyncSynchronized) tb_error($sformatf("final state %s", sync.state.name()));
     tests.results = $sformatf(
@@ -1173,6 +1195,7 @@ class hg_sync_tests;
     if (sync.verdicts[DropStep] - steps_before != 2 || sync.accepted[0] - accepted_before[0] != 1
         || sync.accepted[1] - accepted_before[1] != 1)
       tb_error("the model did not ignore exactly the two early records");
+    predict_idle_closes();
     check_sync_counters();
     tests.finish_and_check('{300, 301});
     tests.results = $sformatf(
