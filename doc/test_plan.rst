@@ -220,6 +220,14 @@ their own checks.
        ``LARGEST_GAP`` read back, and frames of a window that wraps the
        cycle end (a jumbo frame ending in the next cycle) sent in the cycle
        after their arrival.
+   * - ``tt_empty_gap``
+     - The schedule runs a 6,000 ns cycle with every table empty, so
+       ``LARGEST_GAP`` reads all ones and the gap drop uses the cycle length
+       less 128 ns. Frames of stored length 7,303 (the longest that fits),
+       7,304, 1,514, 9,212 and 60 bytes go to port 5 one at a time and to
+       port 6 nearly back to back. The three longer than the limit on each
+       port are counted as ``GAP_DROP`` at the head of their queue, and the
+       others leave, those on port 6 after the dropped heads ahead of them.
    * - ``tt_window_edges``
      - TT frames of 64 and 1,500 bytes, started on lane 0 and on lane 4,
        whose arrival time falls about 20 ns before and after

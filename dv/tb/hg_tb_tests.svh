@@ -2179,7 +2179,7 @@ class hg_test_runner;
         hg_sync_tests cases = new(tests);
         cases.run_sync_residence();
       end
-      "tt_accuracy", "tt_guard", "tt_gap_drop", "tt_late_full_empty", "tt_window_wrap": begin
+      "tt_accuracy", "tt_guard", "tt_gap_drop", "tt_late_full_empty", "tt_window_wrap", "tt_empty_gap": begin
         hg_tt_tests tt_tests = new(tests);
         tt_tests.run(name);
       end

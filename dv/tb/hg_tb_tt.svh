@@ -409,15 +409,18 @@ class hg_tt_model;
     end
   endfunction
 
+  // an empty table leaves the cycle less 128 ns, although LARGEST_GAP reads all ones
+  function longint unsigned usable_gap(int bank, int port);
+    if (tables[bank][port].size() == 0) return cycle_len - 128;
+    return largest_gap[bank][port];
+  endfunction
+
   // a lower-class copy that can never pass the guard is dropped at the head of its queue
   function bit lower_dropped(hg_expect outcome, int port);
     int unsigned length = outcome.out_bytes.size();
     if (!running || port >= MacPorts) return 1'b0;
-    if (tt_wire_ns(
-            length
-        ) + TtGapNs + TtLaunchErrorNs <= largest_gap[bank_at(
-            outcome.arrival_ns
-        )][port])
+    if (tt_wire_ns(length) + TtGapNs + TtLaunchErrorNs
+        <= usable_gap(bank_at(outcome.arrival_ns), port))
       return 1'b0;
     gap_drops[port].frames++;
     gap_drops[port].bytes += length;

@@ -73,6 +73,7 @@ class hg_tt_tests;
       "tt_gap_drop": run_gap_drop();
       "tt_late_full_empty": run_late_full_empty();
       "tt_window_wrap": run_window_wrap();
+      "tt_empty_gap": run_empty_gap();
       default: tb_error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -470,6 +471,50 @@ class hg_tt_tests;
                ));
     if (feeds[2].be_sent != env.monitors[5].window_frames || feeds[3].be_sent != env.monitors[6].window_frames)
       tb_error("ports 5 and 6 lost frames");
+  endtask
+
+  // An empty table leaves the cycle less 128 ns as the usable gap, so in a
+  // 6,000 ns cycle a stored length of 7,303 bytes still fits and 7,304 does
+  // not, while LARGEST_GAP reads all ones.
+  task run_empty_gap();
+    int streams[$] = '{610, 611};
+    int lengths[$] = '{7303, 7304, 1514, 9212, 7303, 60, 7304, 7303};
+    real start_ns;
+    real stop_ns;
+    int fits = 0;
+    setup(6000);
+
+    env.api.add_stream(stream_mac(610), 12'd1, 610, 0, 9'h020);
+    env.api.add_stream(stream_mac(611), 12'd1, 611, 2, 9'h040);
+    sched.load_tables(0);
+    sched.validate_and_compare(0);
+    start_ns = cycle_start(tt.cycle_of(sched.now_ns()) + 4) + 3000.0;
+    sched.start(0, start_ns);
+
+    // one head at a time into port 5, and the same lengths into port 6 nearly back to back,
+    // so that heads to be dropped wait behind frames that fit
+    foreach (lengths[i]) begin
+      send_tt_at(1, env.make_frame(stream_mac(610), 1, lengths[i]), start_ns + 20000.0 + 30000.0 * i);
+      send_tt_at(2, env.make_frame(stream_mac(611), 2, lengths[i]), start_ns + 20000.0 + 8000.0 * i);
+      if (tt_wire_ns(lengths[i]) + TtGapNs + TtLaunchErrorNs <= 6000 - 128) fits++;
+    end
+
+    stop_ns = start_ns + 20000.0 + 30000.0 * lengths.size() + 40000.0;
+    wait_ns(stop_ns - 1000.0);
+    sched.stop(stop_ns);
+    stop_feeds();
+    finish(streams);
+    tests.check_link_errors();
+    tests.results = $sformatf(
+        "6,000 ns cycle with empty tables, %0d of %0d frames fit per port, gap drops %0d and %0d",
+        fits,
+        lengths.size(),
+        tt.gap_drops[5].frames,
+        tt.gap_drops[6].frames
+    );
+    if (tt.gap_drops[5].frames != lengths.size() - fits || tt.gap_drops[6].frames != lengths.size() - fits)
+      tb_error($sformatf("model predicts %0d and %0d gap drops, %0d offered on each port",
+                         tt.gap_drops[5].frames, tt.gap_drops[6].frames, lengths.size() - fits));
   endtask
 
   // late, full, empty, window, unsynchronized and scrubbed
