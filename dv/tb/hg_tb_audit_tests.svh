@@ -251,6 +251,7 @@ class hg_audit_tests;
   task run_servo_step_schedule();
     hg_tt_tests dispatch = new(tests);
     hg_sync_tests masters = new(tests);
+    hg_sync_close_points closes = new(env.model, masters.sync);
     hg_tt_model tt = dispatch.tt;
     hg_sync_master master;
     hg_sync_frame sync_frame;
@@ -273,6 +274,7 @@ class hg_audit_tests;
     master = new(masters.sync, 0, 6, 500, 0.0, 500.0, 13500);
     masters.add_master(master);
     env.bus.write(RegSyncLimits, 32'h0003_0401);
+    masters.sync.min_masters = 1;
     target = 64'(longint'(masters.sync.global_ns($realtime)) - ahead_ns);
     env.bus.write(RegTimeSetLo, target[31:0]);
     env.bus.write(RegTimeSetHi, target[63:32]);
@@ -309,6 +311,7 @@ class hg_audit_tests;
     dispatch.wait_ns(dispatch.cycle_start(cycle) + 8500.0);
     env.api.read_time(ns, sampled);
     dispatch.sched.write_control(1'b1, 0, 1'b1);
+    closes.enabled();
     masters.sync.enabled = 1'b1;
     tt.synced = 1'b0;
 
@@ -342,6 +345,14 @@ class hg_audit_tests;
                          expected_step));
     env.bus.read(RegSyncSteps, value);
     if (value != 1) tb_error($sformatf("SYNC_STEPS %0d after the coldstart close", value));
+
+    // the coldstart close through the sync model; its step took effect 38 core cycles later
+    masters.judge_cycle(cycle, ns, sampled, 1'b0);
+    closes.judged(longint'(dispatch.cycle_start(cycle)) + longint'(masters.sync.close_delay));
+    begin
+      longint effect_ns = closes.last_close + longint'(39.0 * env.model.ns_per_cycle);
+      closes.moved(effect_ns, effect_ns + masters.sync.last_step);
+    end
     old_ns = env.model.ns_origin;
     begin
       realtime old_origin = env.model.time_origin;
@@ -359,7 +370,9 @@ class hg_audit_tests;
     send_tt_cycle(dispatch, cycle);
     dispatch.wait_ns(dispatch.cycle_start(cycle) + 30000.0);
     dispatch.sched.write_control(1'b0, 0, 1'b1);
+    closes.disabled();
     masters.sync.disable_sync();
+    env.api.sync_prediction = closes;
     tt.synced = 1'b1;
     cycle++;
     send_tt_cycle(dispatch, cycle);

@@ -348,6 +348,7 @@ class hg_egress_tests;
   // across a TIME_SET.
   task run_sync_settings();
     hg_sync_tests sync_cases = new(tests);
+    hg_sync_close_points closes = new(env.model, sync_cases.sync);
     hg_stream_rec_t record = '{default: 0};
     int code;
     longint unsigned base = 64'd2_000_000_000;
@@ -362,6 +363,7 @@ class hg_egress_tests;
     // enabled 20 us into a 50 us cycle, 10 us after a close point
     set_switch_time(base + 20000);
     env.bus.write(RegControl, 32'h1);
+    closes.enabled();
     enabled_ns = longint'(env.model.ns_at($realtime));
     write_sync_setting(RegSyncCycleLen, 40000, 1'b1, "SYNC_CYCLE_LEN");
     write_sync_setting(RegSyncCloseDelay, 12000, 1'b1, "SYNC_CLOSE_DELAY");
@@ -370,10 +372,14 @@ class hg_egress_tests;
 
     // taken while disabled, then enabled again at 60 us and 12 us
     env.bus.write(RegControl, 32'h0);
+    closes.disabled();
     write_sync_setting(RegSyncCycleLen, 60000, 1'b0, "SYNC_CYCLE_LEN");
     write_sync_setting(RegSyncCloseDelay, 12000, 1'b0, "SYNC_CLOSE_DELAY");
+    sync_cases.sync.cycle_len = 60000;
+    sync_cases.sync.close_delay = 12000;
     wait_switch(real'(base + 143000));
     env.bus.write(RegControl, 32'h1);
+    closes.enabled();
     enabled_ns = longint'(env.model.ns_at($realtime));
     wait_switch(real'(base + 300000));
     check_closes(enabled_ns, 60000, 12000, closes_old, "with the new settings", closes_new);
@@ -389,12 +395,15 @@ class hg_egress_tests;
 
     // a pause of 12 us without a set: accepted
     base = 64'd3_000_000_000;
+    closes.moved(closes.now_ns(), longint'(base + 15000));
     set_switch_time(base + 15000);
     wait_switch(real'(base + 17000));
     paused = host_sync(sync_cases, 12000000.0);
     env.host_driver.send(paused);
     wait_switch(real'(base + 33000));
     check_master0(1, 0, "12 us pause");
+    sync_cases.sync.verdicts[Accepted]++;
+    sync_cases.sync.accepted[0]++;
 
     // a pause of 20 us with a TIME_SET 4 us into it: the record reaches the unit
     // 16 us after the set and is counted as STEP
@@ -404,9 +413,11 @@ class hg_egress_tests;
     #(4000000.0);
     set_at = $realtime;
     base = 64'd3_000_600_000;
+    closes.moved(closes.now_ns(), longint'(base + 20000));
     set_switch_time(base + 20000);
     #(set_at + 19000000.0 - $realtime);
     check_master0(1, 1, "20 us pause across a set");
+    sync_cases.sync.verdicts[DropStep]++;
 
     // an unpaused frame 20 us after the set: accepted
     wait_switch(real'(base + 40000));
@@ -414,7 +425,11 @@ class hg_egress_tests;
     env.host_driver.send(after);
     wait_switch(real'(base + 45000));
     check_master0(2, 1, "after the set");
+    sync_cases.sync.verdicts[Accepted]++;
+    sync_cases.sync.accepted[0]++;
     env.bus.write(RegControl, 32'h0);
+    closes.disabled();
+    env.api.sync_prediction = closes;
     tests.finish_and_check('{320});
     tests.results = $sformatf(
         {

@@ -27,6 +27,7 @@ package hg_tb_pkg;
   `include "hg_tb_underrun.svh"
   `include "hg_tb_mgmt_cases.svh"
   `include "hg_tb_sync.svh"
+  `include "hg_tb_sync_closes.svh"
   `include "hg_tb_tt_tests.svh"
   `include "hg_tb_reconfig.svh"
   `include "hg_tb_reconfig_tests.svh"
