@@ -54,7 +54,14 @@ and so must the synchronization counters when ``SYNC_ENABLE`` has never been
 written as 1. In ``sync_reconfig``, which enables synchronization, they must
 equal the counts of the synchronization model. Every close after its masters
 have stopped is empty and counts in ``SYNC_CLOSES`` and ``SYNC_SHORT`` alone,
-until ``SYNC_ENABLE`` is cleared. The TT, reconfiguration, schedule, timing
+until ``SYNC_ENABLE`` is cleared. In ``tt_late_full_empty``,
+``reconfig_corners``, ``reconfig_refusals``, ``sync_settings`` and
+``servo_step_schedule`` the close points are followed from every enable,
+clear, step and set that the test makes, as given under Integration cycles,
+and every close that the test does not judge with the synchronization model
+is empty and counts in ``SYNC_CLOSES`` and ``SYNC_SHORT`` alone. An enable,
+clear, step or set within 500 ns of a close point is an error of the test.
+The TT, reconfiguration, schedule, timing
 and edge tests run it beside their own checks.
 
 .. list-table::
@@ -210,7 +217,8 @@ and edge tests run it beside their own checks.
        slots full (``SCRUBBED`` within one sweep, free cells back to their
        idle value), a frame left in its slot across a start (late), and
        synchronization turned on without masters while the schedule runs
-       (a slotted frame still sent, entries counted, ``TT_UNSYNC``).
+       (a slotted frame still sent, entries counted, ``TT_UNSYNC``, and
+       empty closes in the synchronization counters).
    * - ``tt_window_wrap``
      - Validator results for an entry inside its window, at the end of its
        interval and in a wrapped interval, ``next_cycle`` and
@@ -271,7 +279,8 @@ and edge tests run it beside their own checks.
        of sync (``CONTROL`` ``SYNC_ENABLE`` set with no master) 500 ns before
        the commit point, refused as ``SYNC_LOST``, and 500 ns after it,
        activated. BE at line rate throughout, every frame and counter against
-       the model.
+       the model, with the synchronization counters counting an empty close
+       for every close point passed while synchronization is on.
    * - ``sync_reconfig``
      - Four sync masters drifting by up to 100 ppm and one sending arbitrary
        times bring the switch to ``SYNCHRONIZED`` with the core clock 90 ppm
@@ -314,6 +323,8 @@ and edge tests run it beside their own checks.
        counts as ``TT_EMPTY``. Starts and stops are placed between the
        entries, and each time set is held back while an entry is handled
        within 400 ns of it, so the model knows which entries were handled.
+       The synchronization counters count an empty close for every close
+       point passed in the two spells with synchronization on.
    * - ``reconfig_races``
      - Requests that meet, in a 12,400 ns cycle with a table of 100 entries
        90 ns apart, with every write placed in an exact core cycle. The time
@@ -464,7 +475,9 @@ and edge tests run it beside their own checks.
        at the old settings, then taken while it is off and followed after
        enabling. Host sync frames of one master paused inside the frame,
        12 us without a set (accepted) and 20 us across a ``TIME_SET``, which
-       reaches the unit 16 us after the set and counts as ``STEP``.
+       reaches the unit 16 us after the set and counts as ``STEP``. The
+       counter check at the end includes the synchronization counters, with
+       every close short and the close points moved by the two sets.
    * - ``sync_eight_masters``
      - Seven correct masters at up to 100 ppm and one sending arbitrary times
        on all eight ports for 10 cycles, then six and seven correct masters
@@ -553,7 +566,11 @@ and edge tests run it beside their own checks.
        entry at 20,000 ns sends its frame within 6.4 ns in the stepped time.
        After synchronization is switched off the next cycle runs as scheduled.
        Every frame and counter against the model, with 10 TT frames sent and
-       2 late on port 2.
+       2 late on port 2. The coldstart close is also judged with the
+       synchronization model (readings, ``SYNC_OFFSET``, state, ``SYNC_STEPS``
+       and ``SYNC_COLLECTION``), and the synchronization counters at the end
+       hold it and the empty close of the stepped time before synchronization
+       is switched off.
    * - ``high_words``
      - Synchronized time is set 40 us before bit 32 of the ns count changes,
        and one frame arrives on port 0 before the change and one after it.
