@@ -441,3 +441,47 @@ and medium for a missed budget or target.
        stated under Time in the register map.
      - Top-level test ``time_increment``, with time reads in each of the
        cycles w to w + 13 of an ``INCREMENT_NS`` write.
+   * - R7-1
+     - Eleven tests of TT dispatch across commits were listed as ending
+       without the common counter comparison. Ten of them run it through the
+       dispatch test's end, but ``reconfig_refusals`` did not run it,
+       ``cycle_timing`` and ``reconfig_races`` left rows of streams they write
+       unread, the schedule tests accepted a buffer refusal of any frame (TT
+       frames included), and every test that enabled synchronization left
+       the synchronization counters unread. A frame counted in the wrong
+       epoch, a refused TT frame or a close counted twice could pass.
+     - medium
+     - None in the RTL. ``reconfig_refusals`` ends with the comparison, its
+       model following the starts, stops, time sets and activation of the
+       base schedule. The tests read the row of every stream they write,
+       buffer refusals are accepted only for the best-effort pairs that the
+       share rule can refuse, and the synchronization counters are compared
+       with the synchronization model in every test that enables it.
+     - Top-level tests ``reconfig_refusals``, ``cycle_timing``,
+       ``reconfig_races``, ``reconfig_jumbo_commit``, ``schedule_start``,
+       the eight synchronization tests that follow the closes,
+       ``tt_late_full_empty``, ``reconfig_corners``, ``sync_settings`` and
+       ``servo_step_schedule``.
+   * - R7-2
+     - Counters start at zero after a core reset, and a carry into bit 32
+       takes about 0.9 s of traffic, so a fault in the carry into the high
+       words of the statistics counters or of continuous time, or in the copy
+       behind ``CNT_*_HI``, passed every test. The specification also left
+       open which copy a high word read after a new ``CNT_SELECT`` returns.
+     - medium
+     - None in the RTL. The testbench loads counter rows and continuous time
+       just below a carry through the behavioral RAM and register models, and
+       the model starts from the same values. The register map states that
+       both words of a counter come from the last copy.
+     - Top-level test ``counter_carry``. Three faults planted by hand and
+       removed again (no carry into a counter's high word, no carry into
+       continuous time, ``TIME_CONT_HI`` read live) each made it fail.
+   * - R7-3
+     - The reference model let an empty table give no gap limit, where the
+       specification gives the cycle length less 128 ns, and no test offered
+       a lower-class frame near that limit.
+     - medium
+     - The model takes the limit from the specification. The RTL already
+       followed it.
+     - Top-level test ``tt_empty_gap`` (stored lengths 7,303 and 7,304 bytes
+       in a 6,000 ns cycle).
