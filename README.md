@@ -198,8 +198,8 @@ at the slow corner, and some units have not passed layout.
 |---|---|---|
 | Whole design synthesized and timed at full size | fails setup at the slow corner by 388.9 ps after pre-placement buffering, on the sources before the one-hot held-cell selects (1,167,890 cells, 836,501 um2); hold fails by 20.8 ps at the fast corner at output ports; not run on the current sources | `make synth` |
 | Units synthesized alone at full size | each of the eleven units synthesized alone meets setup at the slow corner, the least slack +32 ps (`hg_egress_lane`); `hg_scrubber` and `hg_host_port` are synthesized only by their layouts | `make synth-unit UNIT=...` |
-| Layout of `hg_scrubber`, `hg_host_port`, `hg_mac`, `hg_time_base`, `hg_reconfig` | each passes: every net routed, 0 router DRC violations, no negative setup or hold slack at either corner (table in `syn/README.md`) | `make pnr-unit UNIT=...` |
-| Layout of the other eight units | not laid out on the current sources and constraints; `hg_classifier` failed detailed placement at the general settings (523 cells left unplaced among its 232 register files) and now has a longer placement move, not yet run through (table in `syn/README.md`) | `make pnr` |
+| Layout of `hg_scrubber`, `hg_host_port`, `hg_mac`, `hg_time_base`, `hg_reconfig`, `hg_sync` | each passes: every net routed, 0 router DRC violations, no negative setup or hold slack at either corner (table in `syn/README.md`) | `make pnr-unit UNIT=...` |
+| Layout of the other seven units | not laid out on the current sources and constraints; `hg_classifier` failed detailed placement at the general settings (523 cells left unplaced among its 232 register files) and now has a longer placement move, not yet run through (table in `syn/README.md`) | `make pnr` |
 | Reduced netlist started from X in Icarus leaves reset with every control output known | passes on the current RTL, `READY` at core cycle 542 | `make gl-reset` |
 | Reduced netlist passes the gate-level forwarding test | passes on the current RTL, 5 of 5 frames in 1,660 core cycles | `make gl-forwarding` |
 | The same two tests on the RTL at the reduced sizes | both pass, `READY` at core cycle 542, 5 of 5 frames | `make gl-rtl` |
@@ -223,16 +223,14 @@ entries (`make gl-synth`).
 | Item | Reason |
 |---|---|
 | `make synth` on the whole design | Not closed after two attempts. The better run, on older sources, failed setup at the slow corner by 188.8 ps at a path that has since been fixed. The second, on the sources before the one-hot held-cell selects, synthesized the whole design at production size to 1,167,890 cells and 2,571 register files (836,501 um2) in 3 h 48 min with a peak of 8.6 GB, and failed setup by 388.9 ps (total -1,475.4 ns) and hold at the fast corner by 20.8 ps at output ports. Its three worst setup paths ran from the registered queue select of queue port 0 to its per-queue, per-ingress-port held-cell counts through a chain of some thirty fanout buffers, and the report does not list the paths behind them. Each held-cell counter now adds and subtracts under its own registered one-hot select, and the queue port (+338.1 ps) and queue manager (+186.7 ps) synthesized alone meet setup, but the whole design has not been synthesized again. A miter of the queue port before and after that change, run outside the repository at production size, proved its outputs equal cycle for cycle by k-induction, with both copies reading one model of the link RAM and their unreset registers starting equal. |
-| `make pnr` | Not passed. `hg_scrubber`, `hg_host_port`, `hg_mac`, `hg_time_base` and `hg_reconfig` pass. `hg_mac` passes with a hold repair margin, after a layout without it failed hold at the fast corner by 2.9 ps at two output ports. The eight units whose row in the layout table reads not run have not been laid out on the current sources and constraints, because each takes one to three hours and only two fit in memory at once. The detailed routing of `hg_ingress_port` held 12.6 GB early in its first pass beside another routing and was stopped, so it needs the machine to itself. `hg_egress_lane` is laid out at 64 dispatch entries, so no layout covers the dispatch table at its full 1,024 entries. |
+| `make pnr` | Not passed. `hg_scrubber`, `hg_host_port`, `hg_mac`, `hg_time_base`, `hg_reconfig` and `hg_sync` pass. `hg_mac` passes with a hold repair margin, after a layout without it failed hold at the fast corner by 2.9 ps at two output ports. The units whose row in the layout table reads not run have not been laid out on the current sources and constraints, because each takes one to three hours and the detailed routing of one of them holds 11 to 14 GB, so only one runs at a time. The detailed routing of `hg_ingress_port` held 12.6 GB early in its first pass beside another routing and was stopped, so it needs the machine to itself. `hg_egress_lane` is laid out at 64 dispatch entries, so no layout covers the dispatch table at its full 1,024 entries. |
 | Gate-level tests | The top-level testbench of `dv/tb` needs eight ports and is not run on a netlist. The reduced netlist runs only `make gl-reset` and `make gl-forwarding`, without delays. |
 | Hold at output ports | -26 ps in `hg_mac` (88 endpoints: `rx_count_gray_o`, `xgmii_txd_o`, `xgmii_txc_o`) on flops that drive an output port directly, after synthesis with ideal clocks. The output delays count from the clock's arrival at a flop of the unit, so in layout these ports need about 64 ps of path after their flop, which hold repair adds. |
 | Queue discard double fault | A multicast frame whose copies are discarded in two queues, by two independent uncorrectable queue link errors while it is queued on both, is counted by both discards. `LOST_CELLS` then reads up to that frame's cells too high while other frames are in use, and the admission charge of its ingress port and class up to as many cells too low. Both are exact again once the buffer drains. The limits are specified under Queue link errors and checked by `queue_ecc_double_fault`. |
 | CI time on two cores | `bash .ci/run` with `CI_JOBS=2` on two pinned cores was last measured on older sources, which ran 45 top-level tests with every test of a mutant row run to its end: 1:42:03, inside the two-hour limit by 18 minutes, with 199.5 CPU minutes. The current sources take 199.8 CPU minutes in `make ci` (coverage run 129.8, mutants 34.9, proof tasks 33.1), so a two-core run should again take about 1 h 45 min, with little margin under the limit. It has not been measured on these sources. |
 | Bounded proofs | Buffer conservation passes to depth 32, the cuckoo move check to depth 28 (one insertion with a four-move path), the TT overlap check to depth 28 in the general environment and to depth 32 in a narrowed one (whole scenario reached at step 31), the TT slot checks to depth 18 and 16. Only the guard arithmetic and the epoch properties are proved by k-induction. The overlap check failed its induction step from unreachable states in which the walker's cursor lags time by many cycles, abc pdr ran 10 minutes undecided, and the buffer, cuckoo and slot proofs would need invariants over their RAMs that are not written. Each `.sby` file gives its reason. |
 | Lower-class frames across a step | Frames committed while the cycle position is invalid after a step, a time set or a cycle length change are not guarded, so an entry up to about 7.4 us after the position becomes valid can start late (counted `LATE_LAUNCH`; a sync frame is then cut, as `sync_late_launch` shows). After a time set, or while the rate is corrected, the guard can be up to 1 ns stricter than its written rule (specified). |
-| Counter high words | The carry into the high word of the statistics counters and of `TIME_CONT_HI`, and the latch of `CNT_*_HI`, are not tested, because counters start at zero after a core reset and cannot be preset, and 2^32 bytes take about 0.9 s of simulated time. `high_words` tests the carry and the latch of `TIME_NS_HI` and `ARRIVAL_HI`. |
-| End-of-test comparison | Eleven tests with models of their own (`reconfig_target`, `reconfig_corners`, `reconfig_refusals`, `reconfig_races`, `reconfig_jumbo_commit`, `schedule_start`, `cycle_timing`, `cycle_one_second`, `tt_window_edges`, `sync_reconfig` and `sync_late_launch`) do not run the common comparison of every counter, cell count, ECC log and sync counter with the reference model at their end. |
-| Collection number after a step | The sync environment predicts `SYNC_COLLECTION` from a time read about 5 us after a close. That matches the specification only while no close point lies between the read and the mark, so it would be wrong after a step back of about 5.6 us up to D or a step forward from L - D up to about L - 5.6 us. No test makes such a step, and `sync_negative_step` predicts the number from the mark. |
+| Collection number after a step | The sync environment predicts `SYNC_COLLECTION` from a time read about 5 us after a close. That matches the specification only while no close point lies between the read and the mark, so it would be wrong after a step back of about 5.6 us up to D or a step forward from L - D up to about L - 5.6 us. No test makes such a step, and `sync_negative_step` predicts the number from the mark. The end-of-test prediction of the synchronization counters in the sync tests takes the next close from a time read after the last judged close in the same way. Those tests end within one close of the last judged one, so a run of empty closes is predicted at length only in `sync_settings` (five). |
 | Transmit gap maximum | The maximum gap of 15 bytes and the mean of 12 bytes apply only while the next frame is ready, which the monitor cannot see at the XGMII. They are checked inside windows that `throughput_random`, `throughput_mix`, their long versions and `buffer_exhaustion` declare while their queues are backlogged. The line-rate tests declare none, because each egress port there is fed at no more than its own rate. |
 | Late entries more than a cycle behind | An entry handled more than one cluster cycle after its time gets a launch time a whole number of cycles after its entry time. The frame still leaves at once and is counted late. |
 | Cycle timing not all observable | `reconfig_races` and `cycle_timing` test at exact core cycles the commit point, the stream write window, the end of the retire interval, the step hold (h + 1 and h + 2), a held time set applied in b + 11, the controller's epoch flip in b + 3 (read back in b + 4 and b + 5) and the end of the entry write window. The consumers' view of the flip in b + 5 is not tested, because the flip leaves the bank of every cycle unchanged and shows nowhere outside `hg_top`. The first cycle of the entry write window (s - 1) is not tested either, because the schedule block serves one access at a time, so no later access can reach that cycle. |

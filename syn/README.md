@@ -142,7 +142,7 @@ The hold figure of `hg_mac` is at flops that drive output ports directly.
 | `hg_time_base` | production | 18,461 | 2,519 | 17,851, 0 | 0 | +270.0 | +16.4 | pass |
 | `hg_reconfig` | production | 27,072 | 7,916 | 26,918, 0 | 0 | +175.7 | +15.0 | pass |
 | `hg_ingress_port` | production, port 0 |  |  |  |  |  |  | not run |
-| `hg_sync` | production |  |  |  |  |  |  | not run |
+| `hg_sync` | production | 38,437 | 5,047 | 39,155, 0 | 0 | +64.8 | +24.8 | pass |
 | `hg_policer` | production |  |  |  |  |  |  | not run |
 | `hg_classifier` | production |  |  |  |  |  |  | detailed placement failed without `DETAIL_PLACEMENT_ARGS` (523 cells unplaced); not run with it |
 | `hg_egress_lane` | `DISPATCH_ENTRIES` 64, port 0 |  |  |  |  |  |  | not run |
