@@ -121,7 +121,10 @@ timing and edge tests run the check beside their own checks.
        on all ports, every counter checked.
    * - ``buffer_exhaustion``
      - Seven ports into one, drops counted as ``BUFFER``, then full-rate
-       forwarding on every port with no loss.
+       forwarding on every port with no loss. A reservation of 7,000 cells
+       for the host port's TT class leaves a shared pool of 872 cells, and
+       only the BE0 frames of ports 0 to 6 may be refused by buffer
+       admission.
    * - ``class_order``
      - Strict priority of RC and BE classes and the deficit round robin
        shares of BE1 and BE0.
@@ -201,7 +204,10 @@ timing and edge tests run the check beside their own checks.
        the measured frames. The test fails when fewer than 2,000 are
        measured. Worst early and late error per port, guard of every entry,
        BE frames offered, forwarded and refused by buffer admission, with the
-       BE copies and TT frames adding up to the captures.
+       BE copies and TT frames adding up to the captures. Only BE0 frames may
+       be refused by buffer admission, because the guards and TT frames of
+       each port's entries can hold back its BE0 source past the shared
+       threshold. A port's TT frames never hold that many cells.
    * - ``tt_guard``
      - RC0, RC1, BE5 and BE0 frames of 64, 1,518 and 9,216 bytes offered at
        sweeping times ahead of entries behind a jumbo backlog, two TT entries
@@ -590,7 +596,9 @@ timing and edge tests run the check beside their own checks.
        synchronization model (readings, ``SYNC_OFFSET``, state, ``SYNC_STEPS``
        and ``SYNC_COLLECTION``), and the synchronization counters at the end
        hold it and the empty close of the stepped time before synchronization
-       is switched off.
+       is switched off. Only the BE0 frames of port 0 may be refused by buffer
+       admission, because the guards of the entries on port 2 hold them back.
+       Port 3 has one source and no entries.
    * - ``high_words``
      - Synchronized time is set 40 us before bit 32 of the ns count changes,
        and one frame arrives on port 0 before the change and one after it.

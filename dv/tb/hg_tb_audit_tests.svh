@@ -283,7 +283,11 @@ class hg_audit_tests;
     // schedule of port 2 in a 50 us cycle, BE at line rate into ports 2 and 3
     dispatch.setup(50000);
     tests.add_port_streams();
+
+    // the guards of port 2's entries hold back the BE0 load of port 0, which can then pass its
+    // shared threshold; port 3 has one source and no entries, and the TT frames are few
     env.model.buffer_may_drop = 1'b1;
+    env.model.buffer_drop_pairs[16*0+0] = 1'b1;
     dispatch.sched.add_tt_stream(0, 401, 9'h004, 300, 1000, 6000, dispatch.tt_mac(401));
     dispatch.sched.add_tt_stream(0, 402, 9'h004, 300, 1000, 6500, dispatch.tt_mac(402));
     dispatch.sched.add_tt_stream(0, 403, 9'h004, 300, 1000, 7000, dispatch.tt_mac(403));
