@@ -283,7 +283,8 @@ timing and edge tests run the check beside their own checks.
        BE frames offered, forwarded and refused by buffer admission, TT
        frames sent, lost, unexpected and away from their entry time. The
        BE copies and TT frames counted must add up to the frames in the
-       captures.
+       captures. Every port has entries in some schedule, so the BE0 frames
+       of every port may be refused by buffer admission, and no TT frame.
    * - ``reconfig_corners``
      - A 1,500-byte TT frame on the wire across the activation boundary,
        followed by the new bank's first entry at the spacing limit, with the
@@ -296,7 +297,10 @@ timing and edge tests run the check beside their own checks.
        the commit point, refused as ``SYNC_LOST``, and 500 ns after it,
        activated. BE at line rate throughout, every frame and counter against
        the model, with the synchronization counters counting an empty close
-       for every close point passed while synchronization is on.
+       for every close point passed while synchronization is on. Only the
+       BE0 frames of ports 2 to 7 may be refused by buffer admission. Ports 1
+       and 2 have no entries and receive no TT frames, so the BE0 load of
+       ports 0 and 1 leaves at the rate at which it arrives.
    * - ``sync_reconfig``
      - Four sync masters drifting by up to 100 ppm and one sending arbitrary
        times bring the switch to ``SYNCHRONIZED`` with the core clock 90 ppm
@@ -320,7 +324,9 @@ timing and edge tests run the check beside their own checks.
        counter are checked against the model. The counter check at the end
        includes the synchronization counters, which must not move after the
        last judged close, because no master sends again and stopping the
-       schedule clears ``SYNC_ENABLE`` before the next close point.
+       schedule clears ``SYNC_ENABLE`` before the next close point. The BE0
+       frames of every port may be refused by buffer admission, and no TT or
+       sync frame.
    * - ``reconfig_refusals``
      - Every commit refusal (``NOT_STARTED``, ``BUSY``, ``NOT_VALIDATED``,
        ``SHORT_CYCLE`` at 12,351 ns and not at 12,352 ns, ``STEPPED`` at once

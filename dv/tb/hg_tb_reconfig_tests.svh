@@ -294,7 +294,11 @@ class hg_reconfig_tests;
         tb_error($sformatf("INSERT stream %0d: status %0d", union_streams[i], code));
       streams.push_back(union_streams[i]);
     end
+
+    // every egress port has entries in some schedule, whose guards and TT frames can hold back
+    // the BE0 load of its source past the shared threshold; the TT frames are too few for it
     env.model.buffer_may_drop = 1'b1;
+    for (int port = 0; port < MacPorts; port++) env.model.buffer_drop_pairs[16*port+0] = 1'b1;
 
     // maintenance in bank 0 to start with
     api.load(0, schedules[0], union_streams);
@@ -472,7 +476,11 @@ class hg_reconfig_tests;
         tb_error($sformatf("INSERT stream %0d: status %0d", union_streams[i], code));
       streams.push_back(union_streams[i]);
     end
+
+    // ports 1 and 2 have no entries and no TT frames, so only the BE0 load into the other ports
+    // can pass its shared threshold
     env.model.buffer_may_drop = 1'b1;
+    for (int port = 2; port < MacPorts; port++) env.model.buffer_drop_pairs[16*port+0] = 1'b1;
     api.load(0, schedules[0], union_streams);
     api.validate_expect(0, 1'b0, 0, "first schedule in bank 0");
     first_schedule = 0;

@@ -138,7 +138,11 @@ class hg_sync_reconfig_tests extends hg_reconfig_tests;
         tb_error($sformatf("INSERT stream %0d: status %0d", union_streams[i], code));
       streams.push_back(union_streams[i]);
     end
+
+    // every egress port has entries in some schedule, so any BE0 load can pass its shared
+    // threshold; the TT frames are few and the sync frames end at admission
     env.model.buffer_may_drop = 1'b1;
+    for (int port = 0; port < MacPorts; port++) env.model.buffer_drop_pairs[16*port+0] = 1'b1;
     api.load(0, schedules[0], union_streams);
     api.validate_expect(0, 1'b0, 0, "maintenance in bank 0");
     first_schedule = 0;
