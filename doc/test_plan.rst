@@ -298,9 +298,11 @@ timing and edge tests run the check beside their own checks.
        activated. BE at line rate throughout, every frame and counter against
        the model, with the synchronization counters counting an empty close
        for every close point passed while synchronization is on. Only the
-       BE0 frames of ports 2 to 7 may be refused by buffer admission. Ports 1
-       and 2 have no entries and receive no TT frames, so the BE0 load of
-       ports 0 and 1 leaves at the rate at which it arrives.
+       BE0 frames of ports 0 and 2 to 7 may be refused by buffer admission.
+       Port 2 has no entries and receives no TT frames. The guard of its
+       empty table before each cycle start holds back less than the
+       1,500-byte frame of 726 that port 1 sends in place of BE0 every cycle,
+       so the BE0 frames of port 1 cannot pass their shared threshold.
    * - ``sync_reconfig``
      - Four sync masters drifting by up to 100 ppm and one sending arbitrary
        times bring the switch to ``SYNCHRONIZED`` with the core clock 90 ppm
@@ -604,7 +606,8 @@ timing and edge tests run the check beside their own checks.
        hold it and the empty close of the stepped time before synchronization
        is switched off. Only the BE0 frames of port 0 may be refused by buffer
        admission, because the guards of the entries on port 2 hold them back.
-       Port 3 has one source and no entries.
+       Port 3 has one source and an empty table, whose guard before the four
+       cycle starts of the run holds back too little to fill the share.
    * - ``high_words``
      - Synchronized time is set 40 us before bit 32 of the ns count changes,
        and one frame arrives on port 0 before the change and one after it.

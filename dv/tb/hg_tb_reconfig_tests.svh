@@ -477,10 +477,13 @@ class hg_reconfig_tests;
       streams.push_back(union_streams[i]);
     end
 
-    // ports 1 and 2 have no entries and no TT frames, so only the BE0 load into the other ports
-    // can pass its shared threshold
+    // the guards of an egress port's entries, or of its empty table before each cycle start,
+    // can hold back the BE0 load of its source past the shared threshold. Port 1 is the
+    // exception, because the 1,500-byte frame of 726 that it sends every cycle makes up for
+    // the guard of port 2 before the next cycle start.
     env.model.buffer_may_drop = 1'b1;
-    for (int port = 2; port < MacPorts; port++) env.model.buffer_drop_pairs[16*port+0] = 1'b1;
+    for (int port = 0; port < MacPorts; port++)
+      if (port != 1) env.model.buffer_drop_pairs[16*port+0] = 1'b1;
     api.load(0, schedules[0], union_streams);
     api.validate_expect(0, 1'b0, 0, "first schedule in bank 0");
     first_schedule = 0;
