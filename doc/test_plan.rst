@@ -121,7 +121,10 @@ timing and edge tests run the check beside their own checks.
        on all ports, every counter checked.
    * - ``buffer_exhaustion``
      - Seven ports into one, drops counted as ``BUFFER``, then full-rate
-       forwarding on every port with no loss.
+       forwarding on every port with no loss. A reservation of 7,000 cells
+       for the host port's TT class leaves a shared pool of 872 cells, and
+       only the BE0 frames of ports 0 to 6 may be refused by buffer
+       admission.
    * - ``class_order``
      - Strict priority of RC and BE classes and the deficit round robin
        shares of BE1 and BE0.
@@ -201,7 +204,10 @@ timing and edge tests run the check beside their own checks.
        the measured frames. The test fails when fewer than 2,000 are
        measured. Worst early and late error per port, guard of every entry,
        BE frames offered, forwarded and refused by buffer admission, with the
-       BE copies and TT frames adding up to the captures.
+       BE copies and TT frames adding up to the captures. Only BE0 frames may
+       be refused by buffer admission, because the guards and TT frames of
+       each port's entries can hold back its BE0 source past the shared
+       threshold. A port's TT frames never hold that many cells.
    * - ``tt_guard``
      - RC0, RC1, BE5 and BE0 frames of 64, 1,518 and 9,216 bytes offered at
        sweeping times ahead of entries behind a jumbo backlog, two TT entries
@@ -277,7 +283,8 @@ timing and edge tests run the check beside their own checks.
        BE frames offered, forwarded and refused by buffer admission, TT
        frames sent, lost, unexpected and away from their entry time. The
        BE copies and TT frames counted must add up to the frames in the
-       captures.
+       captures. Every port has entries in some schedule, so the BE0 frames
+       of every port may be refused by buffer admission, and no TT frame.
    * - ``reconfig_corners``
      - A 1,500-byte TT frame on the wire across the activation boundary,
        followed by the new bank's first entry at the spacing limit, with the
@@ -290,7 +297,12 @@ timing and edge tests run the check beside their own checks.
        the commit point, refused as ``SYNC_LOST``, and 500 ns after it,
        activated. BE at line rate throughout, every frame and counter against
        the model, with the synchronization counters counting an empty close
-       for every close point passed while synchronization is on.
+       for every close point passed while synchronization is on. Only the
+       BE0 frames of ports 0 and 2 to 7 may be refused by buffer admission.
+       Port 2 has no entries and receives no TT frames. The guard of its
+       empty table before each cycle start holds back less than the
+       1,500-byte frame of 726 that port 1 sends in place of BE0 every cycle,
+       so the BE0 frames of port 1 cannot pass their shared threshold.
    * - ``sync_reconfig``
      - Four sync masters drifting by up to 100 ppm and one sending arbitrary
        times bring the switch to ``SYNCHRONIZED`` with the core clock 90 ppm
@@ -314,7 +326,9 @@ timing and edge tests run the check beside their own checks.
        counter are checked against the model. The counter check at the end
        includes the synchronization counters, which must not move after the
        last judged close, because no master sends again and stopping the
-       schedule clears ``SYNC_ENABLE`` before the next close point.
+       schedule clears ``SYNC_ENABLE`` before the next close point. The BE0
+       frames of every port may be refused by buffer admission, and no TT or
+       sync frame.
    * - ``reconfig_refusals``
      - Every commit refusal (``NOT_STARTED``, ``BUSY``, ``NOT_VALIDATED``,
        ``SHORT_CYCLE`` at 12,351 ns and not at 12,352 ns, ``STEPPED`` at once
@@ -590,7 +604,10 @@ timing and edge tests run the check beside their own checks.
        synchronization model (readings, ``SYNC_OFFSET``, state, ``SYNC_STEPS``
        and ``SYNC_COLLECTION``), and the synchronization counters at the end
        hold it and the empty close of the stepped time before synchronization
-       is switched off.
+       is switched off. Only the BE0 frames of port 0 may be refused by buffer
+       admission, because the guards of the entries on port 2 hold them back.
+       Port 3 has one source and an empty table, whose guard before the four
+       cycle starts of the run holds back too little to fill the share.
    * - ``high_words``
      - Synchronized time is set 40 us before bit 32 of the ns count changes,
        and one frame arrives on port 0 before the change and one after it.
