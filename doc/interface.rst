@@ -460,8 +460,9 @@ ceil(L/64) cells. Buffer admission is charged per cell against the frame's
 ingress port and class. A cell is granted while the port and class use fewer
 cells than their reserved share. Beyond that, a cell is granted while the use
 beyond the reserved share is below the shared threshold and the shared pool
-has a cell left. The shared pool is every cell outside the reserved shares,
-less lost cells. When a cell is refused, the frame stores nothing further and
+has a cell left. The shared pool is every cell outside the reserved shares
+of the nine classes (TT, two RC and six BE) of the nine ingress ports, less
+lost cells. When a cell is refused, the frame stores nothing further and
 is dropped as ``BUFFER`` at admission. Its cells return to the pool.
 
 A frame's cells return to the pool when the last of its copies has been sent
