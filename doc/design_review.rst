@@ -485,3 +485,13 @@ and medium for a missed budget or target.
        followed it.
      - Top-level test ``tt_empty_gap`` (stored lengths 7,303 and 7,304 bytes
        in a 6,000 ns cycle).
+   * - R7-4
+     - No layout covered the dispatch table at its production size of 1,024
+       entries, one of the requirements' figures, because ``hg_egress_lane``
+       was laid out at 64 entries only.
+     - medium
+     - ``hg_egress_lane`` is laid out at production size. Its detailed
+       routing needs the machine to itself.
+     - ``make pnr-unit UNIT=hg_egress_lane``: every net routed, no router
+       DRC violation, setup +17.8 ps at the slow corner and hold +17.8 ps at
+       the fast corner.

@@ -26,10 +26,9 @@ HG_PARAMS ?= $(if $(HG_LAYOUT),$(LAYOUT_PARAMS_$(UNIT)))
 export VERILOG_TOP_PARAMS = $(HG_PARAMS)
 
 # Layout sizes of the units past 40,000 cells. The buffer and queues keep
-# the 512 cells of the gate-level netlist. Streams and dispatch entries stop
-# at 64, because at 32 the queue manager's slot tables and the dispatch table
-# fall back from register files to flops and the unit grows.
-LAYOUT_PARAMS_hg_egress_lane = DISPATCH_ENTRIES 64
+# the 512 cells of the gate-level netlist. Streams stop at 64, because at 32
+# the queue manager's slot tables fall back from register files to flops and
+# the unit grows. hg_egress_lane is laid out at production size.
 LAYOUT_PARAMS_hg_buffer_manager = CELLS 512
 LAYOUT_PARAMS_hg_mgmt = STREAMS 64
 LAYOUT_PARAMS_hg_queue_manager = CELLS 512 STREAMS 64 QUEUE_PORTS 2 SLOT_PORTS 2

@@ -84,9 +84,12 @@ but the reset synchronizers and the transmit cycle counter, smallest first.
 Each is timed with extracted parasitics and propagated clocks at both
 corners. Units above 40,000 cells use the reduced sizes of the results
 table, set in `config.mk` for layout only. The buffer and queues keep the
-512 cells of the gate-level netlist, and streams and dispatch entries stay
-at 64, because at 32 their tables fall back to flops and the unit grows.
-The reduced queue manager keeps ports 0 and 1 and ties the others idle.
+512 cells of the gate-level netlist, and streams stay at 64, because at 32
+the slot tables fall back to flops and the unit grows. The reduced queue
+manager keeps ports 0 and 1 and ties the others idle. `hg_egress_lane` is
+laid out at production size, with its dispatch tables of 1,024 entries,
+although it is past 40,000 cells. Its detailed routing holds 18.9 GB at six
+threads, so it needs the machine to itself.
 
 `check_layout.py` fails a unit when the flow did not finish, a report is
 missing, the router reports a DRC violation, slack is negative at either
@@ -145,7 +148,7 @@ The hold figure of `hg_mac` is at flops that drive output ports directly.
 | `hg_sync` | production | 38,437 | 5,047 | 39,155, 0 | 0 | +64.8 | +24.8 | pass |
 | `hg_policer` | production |  |  |  |  |  |  | not run |
 | `hg_classifier` | production |  |  |  |  |  |  | detailed placement failed without `DETAIL_PLACEMENT_ARGS` (523 cells unplaced); not run with it |
-| `hg_egress_lane` | `DISPATCH_ENTRIES` 64, port 0 |  |  |  |  |  |  | not run |
+| `hg_egress_lane` | production, port 0 | 51,219 | 11,481 | 50,560, 0 | 0 | +17.8 | +17.8 | pass |
 | `hg_buffer_manager` | `CELLS` 512 |  |  |  |  |  |  | not run |
 | `hg_queue_manager` | `CELLS` 512, `STREAMS` 64, `QUEUE_PORTS` 2, `SLOT_PORTS` 2 |  |  |  |  |  |  | not run |
 | `hg_mgmt` | `STREAMS` 64 |  |  |  |  |  |  | not run |
