@@ -188,9 +188,9 @@ the frames of cycle c from c x L on, so a cycle that starts at or before
 t - e counts as collected by that close, and it is not closed again.
 Frames of such a cycle that were still on their way at that close join the
 next collection and are checked there like any other record.
-A set more than D after the last close, or a set before the first close,
-leaves m = t. A close point within 8 ns of m may be taken or passed over, so
-tests keep steps clear of that point.
+A step or set made before the first close since ``SYNC_ENABLE`` last changed
+from 0 to 1 leaves m = t. A close point within 8 ns of m may be taken or
+passed over, so tests keep steps clear of that point.
 
 For a step of s ns made at the close of collection c, this gives the
 following next close. A step back by less than D, or forward by less than
