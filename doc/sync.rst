@@ -173,7 +173,7 @@ again, and the open collection is emptied, when synchronization is enabled and
 when a step or set of synchronized time takes effect. The work takes at most
 100 core cycles, during which no collection closes. It starts from a mark m,
 and the next close is the first point of the form c x L + D after m. When m is
-below D, the next close is L after m and its collection number is 1.
+below D, this is D itself, the close of collection 0.
 
 When synchronization is enabled, m is the synchronized time at which the work
 started. After a step or set, m also depends on the last close before it. Let

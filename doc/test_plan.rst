@@ -827,6 +827,9 @@ named by group and coverpoint, and each of its bins must be hit.
    * - ``timing``
      - A time step or set takes effect, the synchronization servo steps the
        time, and a TT frame is fetched with a launch time.
+   * - ``hg_sync_cycles.c_mark_below_delay``
+     - The close points are found from a mark below D, so the next close is
+       D itself, the close of collection 0.
    * - ``hg_cuckoo_insert.c_revisit``
      - An insertion walk reads a bucket it has visited before.
    * - ``hg_cuckoo_insert.c_path_too_long``

@@ -97,14 +97,27 @@ module hg_sync_cycles
   assign dividend_low = {1'b0, mark_low_q} - {1'b0, word_t'(close_delay_i)};
   assign divide_start = state_q == CYCLES_SUBTRACT;
 
-  // before the mark reaches D the first close is a whole cycle away
+  // A mark below D has D itself as its first close, collection 0, so the
+  // divider is given zero and its result is replaced by D - m.
   hg_ns_t dividend;
+  logic   below_delay;
+  logic   below_delay_q;
+  word_t  delay_left_q;
+
+  assign below_delay = mark_high_q == '0 && dividend_borrow_q;
 
   always_comb begin
-    if (mark_high_q == '0 && dividend_borrow_q) begin
+    if (below_delay) begin
       dividend = '0;
     end else begin
       dividend = {mark_high_q - word_t'(dividend_borrow_q), dividend_low_q};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (divide_start) begin
+      below_delay_q <= below_delay;
+      delay_left_q  <= word_t'(0) - dividend_low_q;
     end
   end
 
@@ -162,7 +175,7 @@ module hg_sync_cycles
           CYCLES_DIVIDE: begin
             if (divider_done) begin
               state_q      <= CYCLES_PLACE_LOW;
-              collection_q <= quotient + 1'b1;
+              collection_q <= below_delay_q ? '0 : quotient + 1'b1;
             end
           end
           CYCLES_PLACE_LOW:  state_q <= CYCLES_PLACE_HIGH;
@@ -185,7 +198,7 @@ module hg_sync_cycles
     if (state_q == CYCLES_DIVIDE && divider_done) begin
       close_low_q  <= mark_low_q;
       close_high_q <= mark_high_q;
-      distance_q   <= word_t'(cycle_len_i) - word_t'(remainder);
+      distance_q   <= below_delay_q ? delay_left_q : word_t'(cycle_len_i) - word_t'(remainder);
     end else if (close) begin
       distance_q <= word_t'(cycle_len_i);
     end
@@ -223,5 +236,8 @@ module hg_sync_cycles
   `HG_ASSERT(a_divide_from_subtract, clk_i, rst_ni,
              divide_start |=> state_q == CYCLES_DIVIDE || restart || !enable_i)
   `HG_ASSERT(a_one_close_per_cycle, clk_i, rst_ni, close_o |-> !early_close)
+
+  `HG_COVER(c_mark_below_delay, clk_i, rst_ni,
+            state_q == CYCLES_DIVIDE && divider_done && below_delay_q)
 
 endmodule
