@@ -198,7 +198,7 @@ at the slow corner, and some units have not passed layout.
 |---|---|---|
 | Whole design synthesized and timed at full size | fails setup at the slow corner by 388.9 ps after pre-placement buffering, on the sources before the one-hot held-cell selects (1,167,890 cells, 836,501 um2); hold fails by 20.8 ps at the fast corner at output ports; not run on the current sources | `make synth` |
 | Units synthesized alone at full size | each of the eleven units synthesized alone meets setup at the slow corner, the least slack +32 ps (`hg_egress_lane`); `hg_scrubber` and `hg_host_port` are synthesized only by their layouts | `make synth-unit UNIT=...` |
-| Layout of `hg_scrubber`, `hg_host_port`, `hg_mac`, `hg_time_base`, `hg_reconfig`, `hg_sync`, `hg_egress_lane` (dispatch tables at 1,024 entries) | each passes: every net routed, 0 router DRC violations, no negative setup or hold slack at either corner (table in `syn/README.md`) | `make pnr-unit UNIT=...` |
+| Layout of `hg_scrubber`, `hg_host_port`, `hg_mac`, `hg_time_base`, `hg_reconfig`, `hg_sync`, `hg_egress_lane` (dispatch tables at 1,024 entries) | each passes: every net routed, 0 router DRC violations, no negative setup or hold slack at either corner (table in `syn/README.md`); `hg_sync` was laid out on the sources before its first close from a mark below D, and synthesized alone on the current sources it meets setup at +170.4 ps | `make pnr-unit UNIT=...` |
 | Layout of the other six units | not laid out on the current sources and constraints; `hg_classifier` failed detailed placement at the general settings (523 cells left unplaced among its 232 register files) and now has a longer placement move, not yet run through (table in `syn/README.md`) | `make pnr` |
 | Reduced netlist started from X in Icarus leaves reset with every control output known | passes on the current RTL, `READY` at core cycle 542 | `make gl-reset` |
 | Reduced netlist passes the gate-level forwarding test | passes on the current RTL, 5 of 5 frames in 1,660 core cycles | `make gl-forwarding` |
@@ -224,7 +224,7 @@ entries (`make gl-synth`).
 | Item | Reason |
 |---|---|
 | `make synth` on the whole design | Not closed after two attempts. The better run, on older sources, failed setup at the slow corner by 188.8 ps at a path that has since been fixed. The second, on the sources before the one-hot held-cell selects, synthesized the whole design at production size to 1,167,890 cells and 2,571 register files (836,501 um2) in 3 h 48 min with a peak of 8.6 GB, and failed setup by 388.9 ps (total -1,475.4 ns) and hold at the fast corner by 20.8 ps at output ports. Its three worst setup paths ran from the registered queue select of queue port 0 to its per-queue, per-ingress-port held-cell counts through a chain of some thirty fanout buffers, and the report does not list the paths behind them. Each held-cell counter now adds and subtracts under its own registered one-hot select, and the queue port (+338.1 ps) and queue manager (+186.7 ps) synthesized alone meet setup, but the whole design has not been synthesized again. A miter of the queue port before and after that change, run outside the repository at production size, proved its outputs equal cycle for cycle by k-induction, with both copies reading one model of the link RAM and their unreset registers starting equal. |
-| `make pnr` | Not passed. `hg_scrubber`, `hg_host_port`, `hg_mac`, `hg_time_base`, `hg_reconfig`, `hg_sync` and `hg_egress_lane` pass. `hg_mac` passes with a hold repair margin, after a layout without it failed hold at the fast corner by 2.9 ps at two output ports. The units whose row in the layout table reads not run have not been laid out on the current sources and constraints, because each takes one to three hours and the detailed routing of one of them holds 11 to 19 GB, so only one runs at a time. The detailed routing of `hg_ingress_port` held 12.6 GB early in its first pass beside another routing and was stopped, so it needs the machine to itself. The detailed routing of `hg_egress_lane` at production size holds 18.9 GB, so it too needs the machine to itself. |
+| `make pnr` | Not passed. `hg_scrubber`, `hg_host_port`, `hg_mac`, `hg_time_base`, `hg_reconfig`, `hg_sync` and `hg_egress_lane` pass. `hg_mac` passes with a hold repair margin, after a layout without it failed hold at the fast corner by 2.9 ps at two output ports. The units whose row in the layout table reads not run have not been laid out on the current sources and constraints, because each takes one to three hours and the detailed routing of one of them holds 11 to 19 GB, so only one runs at a time. The detailed routing of `hg_ingress_port` held 12.6 GB early in its first pass beside another routing and was stopped, so it needs the machine to itself. The detailed routing of `hg_egress_lane` at production size holds 18.9 GB, so it too needs the machine to itself. The layout of `hg_sync` predates a change of its close-point logic (a mark below D) and has not been run again. |
 | Gate-level tests | The top-level testbench of `dv/tb` needs eight ports and is not run on a netlist. The reduced netlist runs only `make gl-reset` and `make gl-forwarding`, without delays. |
 | Hold at output ports | -26 ps in `hg_mac` (88 endpoints: `rx_count_gray_o`, `xgmii_txd_o`, `xgmii_txc_o`) on flops that drive an output port directly, after synthesis with ideal clocks. The output delays count from the clock's arrival at a flop of the unit, so in layout these ports need about 64 ps of path after their flop, which hold repair adds. |
 | Queue discard double fault | A multicast frame whose copies are discarded in two queues, by two independent uncorrectable queue link errors while it is queued on both, is counted by both discards. `LOST_CELLS` then reads up to that frame's cells too high while other frames are in use, and the admission charge of its ingress port and class up to as many cells too low. Both are exact again once the buffer drains. The limits are specified under Queue link errors and checked by `queue_ecc_double_fault`. |

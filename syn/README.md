@@ -126,7 +126,7 @@ current sources is not available (see Known issues in `README.md`).
 | `hg_reconfig` | 21,633 | 16 | 7,437 | +456 | +21 |
 | `hg_ingress_port` | 29,235 | 15 | 5,659 | +387 | +2 |
 | `hg_queue_port` | 30,103 | 64 | 21,581 | +338.1 | +2.2 |
-| `hg_sync` | 33,972 | 0 | 4,690 | +186.8 | +21.1 |
+| `hg_sync` | 34,026 | 0 | 4,697 | +170.4 | +21.1 |
 | `hg_policer` | 34,671 | 32 | 13,511 | +226 | +21 |
 | `hg_classifier` | 35,127 | 232 | 68,559 | +642 | +19 |
 | `hg_egress_lane` | 42,599 | 16 | 10,739 | +32 | +2 |
@@ -145,7 +145,7 @@ The hold figure of `hg_mac` is at flops that drive output ports directly.
 | `hg_time_base` | production | 18,461 | 2,519 | 17,851, 0 | 0 | +270.0 | +16.4 | pass |
 | `hg_reconfig` | production | 27,072 | 7,916 | 26,918, 0 | 0 | +175.7 | +15.0 | pass |
 | `hg_ingress_port` | production, port 0 |  |  |  |  |  |  | not run |
-| `hg_sync` | production | 38,437 | 5,047 | 39,155, 0 | 0 | +64.8 | +24.8 | pass |
+| `hg_sync` | production | 38,437 | 5,047 | 39,155, 0 | 0 | +64.8 | +24.8 | pass, on the sources before the first close from a mark below D |
 | `hg_policer` | production |  |  |  |  |  |  | not run |
 | `hg_classifier` | production |  |  |  |  |  |  | detailed placement failed without `DETAIL_PLACEMENT_ARGS` (523 cells unplaced); not run with it |
 | `hg_egress_lane` | production, port 0 | 51,219 | 11,481 | 50,560, 0 | 0 | +17.8 | +17.8 | pass |
