@@ -495,3 +495,15 @@ and medium for a missed budget or target.
      - ``make pnr-unit UNIT=hg_egress_lane``: every net routed, no router
        DRC violation, setup +17.8 ps at the slow corner and hold +17.8 ps at
        the fast corner.
+   * - R7-5
+     - A mark below D (synchronization enabled, or a time set taking effect,
+       less than D after time 0) put the first close L after the mark and
+       every later close L after that, off the c x L + D grid until the next
+       restart. With masters aligned to the switch, each cycle's frames then
+       reached the collection after their own, failed the ``CYCLE`` check
+       once integrating, and the unit fell back to coldstart over and over.
+     - high
+     - A mark below D takes D itself as its first close, collection 0, so
+       every close lies on the grid (Integration cycles). Cover point
+       ``hg_sync_cycles.c_mark_below_delay``.
+     - Top-level test ``sync_mark_below_delay``.
