@@ -294,10 +294,10 @@ class hg_egress_tests;
   function void expected_closes(longint unsigned enabled_ns, longint unsigned now_ns,
                                 longint unsigned length, longint unsigned delay,
                                 output longint unsigned closes, output longint unsigned open);
-    longint unsigned next = enabled_ns < delay ? enabled_ns + length
+    longint unsigned next = enabled_ns < delay ? delay
         : ((enabled_ns - delay) / length + 1) * length + delay;
     closes = now_ns < next ? 0 : (now_ns - next) / length + 1;
-    open = (now_ns - delay) / length + 1;
+    open = now_ns < delay ? 0 : (now_ns - delay) / length + 1;
   endfunction
 
   task check_closes(longint unsigned enabled_ns, longint unsigned length, longint unsigned delay,

@@ -11,6 +11,7 @@ package hg_tb_pkg;
   `include "hg_tb_tt.svh"
   typedef class hg_mgmt_cases;
   typedef class hg_sync_tests;
+  typedef class hg_sync_mark_tests;
   typedef class hg_tt_tests;
   typedef class hg_reconfig_tests;
   typedef class hg_sync_reconfig_tests;
@@ -28,6 +29,7 @@ package hg_tb_pkg;
   `include "hg_tb_mgmt_cases.svh"
   `include "hg_tb_sync.svh"
   `include "hg_tb_sync_closes.svh"
+  `include "hg_tb_sync_mark_tests.svh"
   `include "hg_tb_tt_tests.svh"
   `include "hg_tb_reconfig.svh"
   `include "hg_tb_reconfig_tests.svh"

@@ -324,6 +324,17 @@ class hg_sync_model;
     if (bad > 15) bad = 15;
   endfunction
 
+  // the first close point c x L + D after the given time, and the number of its collection
+  function longint unsigned close_after(longint unsigned ns);
+    if (ns < close_delay) return close_delay;
+    return ((ns - close_delay) / cycle_len + 1) * cycle_len + close_delay;
+  endfunction
+
+  function longint unsigned collection_after(longint unsigned ns);
+    if (ns < close_delay) return 0;
+    return (ns - close_delay) / cycle_len + 1;
+  endfunction
+
   function void disable_sync();
     set_state(SyncColdstart);
     integral = 0;
@@ -684,7 +695,7 @@ class hg_sync_tests;
       longint unsigned open;
       env.api.read_time(now_ns, now_at);
       env.bus.read(RegSyncCollection, value);
-      open = (now_ns - sync.close_delay) / sync.cycle_len + 1;
+      open = sync.collection_after(now_ns);
       if (value != 32'(open))
         mismatch($sformatf(
                  "cycle %0d: SYNC_COLLECTION %0d at switch time %0d, expected %0d",
@@ -766,8 +777,7 @@ class hg_sync_tests;
     longint unsigned next_close;
     realtime sampled;
     env.api.read_time(ns, sampled);
-    next_close = ((ns - sync.close_delay) / sync.cycle_len + 1) * sync.cycle_len
-        + sync.close_delay;
+    next_close = sync.close_after(ns);
     if (next_close - ns < 2000)
       tb_error($sformatf("idle closes predicted at %0d ns, %0d ns before a close point", ns,
                          next_close - ns));

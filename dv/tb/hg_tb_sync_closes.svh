@@ -23,11 +23,11 @@ class hg_sync_close_points extends hg_sync_prediction;
     return longint'(model.ns_at($realtime));
   endfunction
 
-  // the first close point after the mark
+  // the first close point c x L + D after the mark, with c from 0
   function longint point_after(longint mark);
     longint length = longint'(sync.cycle_len);
     longint delay = longint'(sync.close_delay);
-    if (mark < delay) return mark + length;
+    if (mark < delay) return delay;
     return ((mark - delay) / length + 1) * length + delay;
   endfunction
 
@@ -35,7 +35,14 @@ class hg_sync_close_points extends hg_sync_prediction;
     longint length = longint'(sync.cycle_len);
     longint delay = longint'(sync.close_delay);
     longint phase;
-    if (at_ns < delay) return;
+
+    // below D the only point near is D itself
+    if (at_ns < delay) begin
+      if (delay - at_ns < margin_ns)
+        tb_error($sformatf("%s at %0d ns, %0d ns before the first close point", what, at_ns,
+                           delay - at_ns));
+      return;
+    end
     phase = (at_ns - delay) % length;
     if (phase < margin_ns || phase > length - margin_ns)
       tb_error($sformatf("%s at %0d ns, %0d ns from a close point", what, at_ns,
@@ -111,6 +118,7 @@ class hg_sync_close_points extends hg_sync_prediction;
     if (running) begin
       forever begin
         longint since = (now_ns() - longint'(sync.close_delay)) % longint'(sync.cycle_len);
+        if (since < 0) since += longint'(sync.cycle_len);
         if (since >= 2000 && since + 4000 < longint'(sync.cycle_len)) break;
         #(1000000.0);
       end

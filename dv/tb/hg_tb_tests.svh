@@ -2180,6 +2180,10 @@ class hg_test_runner;
         hg_sync_tests cases = new(tests);
         cases.run_sync_residence();
       end
+      "sync_mark_below_delay": begin
+        hg_sync_mark_tests cases = new(tests);
+        cases.run_sync_mark_below_delay();
+      end
       "tt_accuracy", "tt_guard", "tt_gap_drop", "tt_late_full_empty", "tt_window_wrap", "tt_empty_gap": begin
         hg_tt_tests tt_tests = new(tests);
         tt_tests.run(name);
