@@ -58,10 +58,10 @@ with their own masters (``sync_target``, ``sync_faulty``, ``sync_coldstart``,
 ``sync_negative_step`` and ``sync_reconfig``), every close after the masters
 have stopped is empty and counts in ``SYNC_CLOSES`` and ``SYNC_SHORT`` alone,
 until ``SYNC_ENABLE`` is cleared. In ``tt_late_full_empty``,
-``reconfig_corners``, ``reconfig_refusals``, ``sync_settings`` and
-``servo_step_schedule`` the close points are followed from every enable,
-clear, step and set that the test makes, as given under Integration cycles,
-and every close that the test does not judge with the synchronization model
+``reconfig_corners``, ``reconfig_refusals``, ``sync_settings``,
+``servo_step_schedule`` and ``sync_mark_below_delay`` the close points are
+followed from every enable, clear, step and set that the test makes, as given
+under Integration cycles, and every close that the test does not judge with the synchronization model
 is empty and counts the same way. An enable, clear, step or set within 500 ns
 of a close point is an error of the test. The TT, reconfiguration, schedule,
 timing and edge tests run the check beside their own checks.
@@ -551,6 +551,21 @@ timing and edge tests run the check beside their own checks.
        must show that number.
        The state, ``SYNC_STEPS``, the rate and the time moved across each
        close against the model, and every counter at the end.
+   * - ``sync_mark_below_delay``
+     - Four masters aligned to the switch's time, ``SYNC_CLOSE_DELAY``
+       20,000 and L 50,000 ns, in three runs whose mark lies below D:
+       synchronization enabled at 5 us after a ``TIME_SET`` to 2 us, a
+       ``TIME_SET`` to 3 us made while enabled and before the first close
+       (m = t), and a ``TIME_SET`` to 1 us made 15 us after a close while
+       ``SYNCHRONIZED`` (m = 6 us). In each the first close is at D and is
+       collection 0, so ``SYNC_COLLECTION`` and ``SYNC_CLOSES`` are read
+       2 us before and 1.5 us after every close point c x L + D and must
+       show c and the closes so far, then c + 1 and one more. The masters'
+       frames of cycle c are accepted into collection c with no ``CYCLE``
+       drop. Every collection is judged with the synchronization model,
+       and the unit must reach ``SYNCHRONIZED`` at the fifth close of the
+       two coldstarts and stay there after the last set. Every counter
+       against the model at the end.
    * - ``time_increment``
      - ``INCREMENT_FRAC`` alone is staged and changes nothing until
        ``INCREMENT_NS`` is written. At the reset increment, 1.75 ns, about
