@@ -1,5 +1,4 @@
-// Marks below SYNC_CLOSE_DELAY: after an enable, a set before the first close and a set
-// soon after a close, the first close is D itself and its collection is numbered 0.
+// marks below SYNC_CLOSE_DELAY
 class hg_sync_mark_tests;
   hg_tests             tests;
   hg_env               env;
