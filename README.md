@@ -231,7 +231,7 @@ entries (`make gl-synth`).
 | Bounded proofs | Buffer conservation passes to depth 32, the cuckoo move check to depth 28 (one insertion with a four-move path), the TT overlap check to depth 28 in the general environment and to depth 32 in a narrowed one (whole scenario reached at step 31), the TT slot checks to depth 18 and 16. Only the guard arithmetic and the epoch properties are proved by k-induction. The overlap check failed its induction step from unreachable states in which the walker's cursor lags time by many cycles, abc pdr ran 10 minutes undecided, and the buffer, cuckoo and slot proofs would need invariants over their RAMs that are not written. Each `.sby` file gives its reason. |
 | Lower-class frames across a step | Frames committed while the cycle position is invalid after a step, a time set or a cycle length change are not guarded, so an entry up to about 7.4 us after the position becomes valid can start late (counted `LATE_LAUNCH`; a sync frame is then cut, as `sync_late_launch` shows). After a time set, or while the rate is corrected, the guard can be up to 1 ns stricter than its written rule (specified). |
 | Buffer refusals not predicted | The reference model does not predict which best-effort frames buffer admission refuses. Eight tests that overload BE class 0 on purpose (`buffer_exhaustion`, `tt_accuracy`, `servo_step_schedule`, `reconfig_target`, `reconfig_corners`, `reconfig_jumbo_commit`, `schedule_start` and `sync_reconfig`) accept a refusal, counted as `BUFFER`, only for the (ingress port, BE0) pairs that the share rule lets reach their share. TT, RC and sync frames are never accepted as refused. Port 0 in `servo_step_schedule` and `reconfig_corners` is allowed on a worst-case bound that the traffic does not reach (about 200 and 120 cells held against 516), so a BE0 frame wrongly refused there would go unnoticed. |
-| Power-up on other seeds | With `TEST_SEED=7` every test fails at its first transmit clock edge (`forwarding` and `sync_checks` were run), because ports 0 and 2 show random data for one cycle at 7.6 ns. The random initial state of a reset synchronizer can start its output low, so the asynchronous reset below it sees no falling edge in simulation and clears the transmitter's state only at that first edge, while the pin register, which has no reset, still takes the random state. A level-sensitive reset in silicon clears that state before the first edge. `make test` and `make ci` run seed 1. |
+| Power-up on other seeds | With `TEST_SEED=7` every test fails at its first transmit clock edge (`forwarding`, `sync_checks` and `sync_mark_below_delay` were run), because ports 0 and 2 show random data for one cycle at 7.6 ns. The random initial state of a reset synchronizer can start its output low, so the asynchronous reset below it sees no falling edge in simulation and clears the transmitter's state only at that first edge, while the pin register, which has no reset, still takes the random state. A level-sensitive reset in silicon clears that state before the first edge. `make test` and `make ci` run seed 1. |
 | Collection number after a step | The sync environment predicts `SYNC_COLLECTION` from a time read about 5 us after a close. That matches the specification only while no close point lies between the read and the mark, so it would be wrong after a step back of about 5.6 us up to D or a step forward from L - D up to about L - 5.6 us. No test makes such a step, and `sync_negative_step` predicts the number from the mark. The next collection in `sync_negative_step`, the close time in the servo tests and the first idle close in `sync_reconfig` are still worked out for times of at least D, which these tests, running near 7 s, always have. The end-of-test prediction of the synchronization counters in the sync tests takes the next close from a time read after the last judged close in the same way. Those tests end within one close of the last judged one, so a run of empty closes is predicted at length only in `sync_settings` (five). |
 | Transmit gap maximum | The maximum gap of 15 bytes and the mean of 12 bytes apply only while the next frame is ready, which the monitor cannot see at the XGMII. They are checked inside windows that `throughput_random`, `throughput_mix`, their long versions and `buffer_exhaustion` declare while their queues are backlogged. The line-rate tests declare none, because each egress port there is fed at no more than its own rate. |
 | Late entries more than a cycle behind | An entry handled more than one cluster cycle after its time gets a launch time a whole number of cycles after its entry time. The frame still leaves at once and is counted late. |
