@@ -63,8 +63,8 @@ export TNS_END_PERCENT = 100
 # track. hg_mac faces its FIFO macros pin edge to pin edge, so each keeps 8 um
 # free for the router to fan them out, and the core grows to make room.
 # hg_ingress_port holds 16 of the same fakeregfile_32x46 and gets the same.
-# hg_policer, with 32 register files at the general settings, left global
-# routing with overflow after 60 iterations, so it gets the same too.
+# hg_policer, with 32 register files, still overflowed in global routing
+# after 40 extra iterations at the general settings, so it gets the same too.
 ifneq ($(filter $(UNIT),hg_mac hg_ingress_port hg_policer),)
 export CORE_UTILIZATION = 20
 export PLACE_DENSITY = 0.45

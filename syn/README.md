@@ -19,7 +19,7 @@ macro pins unbuffered, and after layout.
 | `GDS_ALLOW_EMPTY` | `fake.*` | the register-file views have no layout |
 | `CORNER`, `CORNERS` | `WC`, `WC BC` | synthesis at the slow corner, timing at both |
 | `CORE_UTILIZATION`, `PLACE_DENSITY`, `MACRO_PLACE_HALO`, `CORE_ASPECT_RATIO`, `CORE_MARGIN` | 40, 0.55, `2 2`, 1, 2 | value for every unit without its own |
-| the first three in `hg_mac` and `hg_ingress_port` | 20, 0.45, `8 4` | the macro pins lie on one edge, so each macro keeps 8 um free for the router to fan them out, and the core grows to make room |
+| the first three in `hg_mac`, `hg_ingress_port` and `hg_policer` | 20, 0.45, `8 4` | the macro pins lie on one edge, so each macro keeps 8 um free for the router to fan them out, and the core grows to make room; `hg_policer` still overflowed in global routing after 40 extra iterations at the general settings |
 | `CORE_UTILIZATION` in `hg_mgmt` | 30 | its 5,745 pins need about 550 um of die edge at the pin placer's two-track spacing |
 | `DETAIL_PLACEMENT_ARGS` in `hg_classifier` | `-max_displacement {2000 400}` | its 232 register files leave cells that global placement put inside the macro field further from a free row than the default move limit |
 | `HOLD_SLACK_MARGIN` in `hg_mac` | 20 ps | its XGMII and gray count outputs come straight from flops and meet output hold by only a few ps after repair, which routing takes back |
