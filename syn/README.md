@@ -146,7 +146,7 @@ The hold figure of `hg_mac` is at flops that drive output ports directly.
 | `hg_reconfig` | production | 27,072 | 7,916 | 26,918, 0 | 0 | +175.7 | +15.0 | pass |
 | `hg_ingress_port` | production, port 0 |  |  |  |  |  |  | not run |
 | `hg_sync` | production | 38,437 | 5,047 | 39,155, 0 | 0 | +64.8 | +24.8 | pass, on the sources before the first close from a mark below D |
-| `hg_policer` | production |  |  |  |  |  |  | not run |
+| `hg_policer` | production |  |  |  |  |  |  | not passed: at the general settings global routing still overflowed after 40 extra iterations; with the settings of `hg_mac` it has not run to the end |
 | `hg_classifier` | production |  |  |  |  |  |  | detailed placement failed without `DETAIL_PLACEMENT_ARGS` (523 cells unplaced); not run with it |
 | `hg_egress_lane` | production, port 0 | 51,219 | 11,481 | 50,560, 0 | 0 | +17.8 | +17.8 | pass |
 | `hg_buffer_manager` | `CELLS` 512 |  |  |  |  |  |  | not run |
