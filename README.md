@@ -138,7 +138,9 @@ The times are from `bash .ci/run` with an empty `HOME` and `CI_JOBS=6` on
 the final sources, on an 8-core machine that also ran one layout on two
 threads. `make ci` took 19:34 of wall time and 111.7 CPU minutes (user and
 system), and it ran 60 top-level tests and 11 unit testbench
-configurations. The two-core run is described under Known issues.
+configurations. On two cores (`taskset -c 0,1`, `CI_JOBS=2`) with the
+Debian packages already installed, `bash .ci/run` took 53:25 of wall time
+and `make ci` 105.8 CPU minutes.
 
 ## Measured results
 
@@ -227,7 +229,6 @@ entries (`make gl-synth`).
 | Gate-level tests | The top-level testbench of `dv/tb` needs eight ports and is not run on a netlist. The reduced netlist runs only `make gl-reset` and `make gl-forwarding`, without delays. |
 | Hold at output ports | -26 ps in `hg_mac` (88 endpoints: `rx_count_gray_o`, `xgmii_txd_o`, `xgmii_txc_o`) on flops that drive an output port directly, after synthesis with ideal clocks. The output delays count from the clock's arrival at a flop of the unit, so in layout these ports need about 64 ps of path after their flop, which hold repair adds. |
 | Queue discard double fault | A multicast frame whose copies are discarded in two queues, by two independent uncorrectable queue link errors while it is queued on both, is counted by both discards. `LOST_CELLS` then reads up to that frame's cells too high while other frames are in use, and the admission charge of its ingress port and class up to as many cells too low. Both are exact again once the buffer drains. The limits are specified under Queue link errors and checked by `queue_ecc_double_fault`. |
-| CI time on two cores | `bash .ci/run` with `CI_JOBS=2` on two pinned cores was last measured on older sources, which ran 45 top-level tests: 1:42:03, inside the two-hour limit by 18 minutes, with 199.5 CPU minutes. The current sources take 111.7 CPU minutes in `make ci` on an 8-core machine (coverage run 73.8, mutants 19.1, proof tasks 17.7), so a two-core run should take about an hour, but it has not been measured on these sources. |
 | Bounded proofs | Buffer conservation passes to depth 32, the cuckoo move check to depth 28 (one insertion with a four-move path), the TT overlap check to depth 28 in the general environment and to depth 32 in a narrowed one (whole scenario reached at step 31), the TT slot checks to depth 18 and 16. Only the guard arithmetic and the epoch properties are proved by k-induction. The overlap check failed its induction step from unreachable states in which the walker's cursor lags time by many cycles, abc pdr ran 10 minutes undecided, and the buffer, cuckoo and slot proofs would need invariants over their RAMs that are not written. Each `.sby` file gives its reason. |
 | Lower-class frames across a step | Frames committed while the cycle position is invalid after a step, a time set or a cycle length change are not guarded, so an entry up to about 7.4 us after the position becomes valid can start late (counted `LATE_LAUNCH`; a sync frame is then cut, as `sync_late_launch` shows). After a time set, or while the rate is corrected, the guard can be up to 1 ns stricter than its written rule (specified). |
 | Buffer refusals not predicted | The reference model does not predict which best-effort frames buffer admission refuses. Eight tests that overload BE class 0 on purpose (`buffer_exhaustion`, `tt_accuracy`, `servo_step_schedule`, `reconfig_target`, `reconfig_corners`, `reconfig_jumbo_commit`, `schedule_start` and `sync_reconfig`) accept a refusal, counted as `BUFFER`, only for the (ingress port, BE0) pairs that the share rule lets reach their share. TT, RC and sync frames are never accepted as refused. Port 0 in `servo_step_schedule` and `reconfig_corners` is allowed on a worst-case bound that the traffic does not reach (about 200 and 120 cells held against 516), so a BE0 frame wrongly refused there would go unnoticed. |
