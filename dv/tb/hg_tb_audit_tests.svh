@@ -251,7 +251,7 @@ class hg_audit_tests;
   task run_servo_step_schedule();
     hg_tt_tests dispatch = new(tests);
     hg_sync_tests masters = new(tests);
-    hg_sync_close_points closes = new(env.model, masters.sync);
+    hg_sync_close_points closes = masters.points;
     hg_tt_model tt = dispatch.tt;
     hg_sync_master master;
     hg_sync_frame sync_frame;
@@ -353,11 +353,9 @@ class hg_audit_tests;
 
     // the coldstart close through the sync model; its step took effect 38 core cycles later
     masters.judge_cycle(cycle, ns, sampled, 1'b0);
-    closes.judged(longint'(dispatch.cycle_start(cycle)) + longint'(masters.sync.close_delay));
-    begin
-      longint effect_ns = closes.last_close + longint'(39.0 * env.model.ns_per_cycle);
-      closes.moved(effect_ns, effect_ns + masters.sync.last_step);
-    end
+    if (masters.judged_point != longint'(dispatch.cycle_start(cycle))
+        + longint'(masters.sync.close_delay))
+      tb_error($sformatf("coldstart close judged at %0d ns", masters.judged_point));
     old_ns = env.model.ns_origin;
     begin
       realtime old_origin = env.model.time_origin;

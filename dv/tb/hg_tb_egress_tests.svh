@@ -290,36 +290,20 @@ class hg_egress_tests;
     env.bus.write(RegIrqStatus, 32'h800);
   endtask
 
-  // closes counted since an enable at enabled_ns, and the open collection at now_ns
-  function void expected_closes(longint unsigned enabled_ns, longint unsigned now_ns,
-                                longint unsigned length, longint unsigned delay,
-                                output longint unsigned closes, output longint unsigned open);
-    longint unsigned next = enabled_ns < delay ? delay
-        : ((enabled_ns - delay) / length + 1) * length + delay;
-    closes = now_ns < next ? 0 : (now_ns - next) / length + 1;
-    open = now_ns < delay ? 0 : (now_ns - delay) / length + 1;
-  endfunction
-
-  task check_closes(longint unsigned enabled_ns, longint unsigned length, longint unsigned delay,
-                    int unsigned closes_before, string when, output int unsigned closes);
-    longint unsigned now_ns;
-    realtime sampled;
-    longint unsigned expected;
-    longint unsigned open;
+  // closes counted and the open collection against the close points
+  task check_closes(hg_sync_close_points closes, string when, output int unsigned count);
     bit [31:0] collection;
-    env.api.read_time(now_ns, sampled);
+    closes.advance(closes.now_ns(), when);
     env.bus.read(RegSyncCollection, collection);
-    env.bus.read(RegSyncCloses, closes);
-    expected_closes(enabled_ns, now_ns, length, delay, expected, open);
-    if (closes != closes_before + expected || collection != 32'(open))
+    env.bus.read(RegSyncCloses, count);
+    if (count != closes.sync.closes || collection != closes.open_collection())
       tb_error($sformatf(
-               "%s: SYNC_CLOSES %0d and SYNC_COLLECTION %0d at %0d ns, expected %0d and %0d",
+               "%s: SYNC_CLOSES %0d and SYNC_COLLECTION %0d, expected %0d and %0d",
                when,
-               closes,
+               count,
                collection,
-               now_ns,
-               closes_before + expected,
-               32'(open)
+               closes.sync.closes,
+               closes.open_collection()
                ));
   endtask
 
@@ -348,11 +332,10 @@ class hg_egress_tests;
   // across a TIME_SET.
   task run_sync_settings();
     hg_sync_tests sync_cases = new(tests);
-    hg_sync_close_points closes = new(env.model, sync_cases.sync);
+    hg_sync_close_points closes = sync_cases.points;
     hg_stream_rec_t record = '{default: 0};
     int code;
     longint unsigned base = 64'd2_000_000_000;
-    longint unsigned enabled_ns;
     int unsigned closes_old;
     int unsigned closes_new;
     hg_frame paused;
@@ -364,11 +347,10 @@ class hg_egress_tests;
     set_switch_time(base + 20000);
     env.bus.write(RegControl, 32'h1);
     closes.enabled();
-    enabled_ns = longint'(env.model.ns_at($realtime));
     write_sync_setting(RegSyncCycleLen, 40000, 1'b1, "SYNC_CYCLE_LEN");
     write_sync_setting(RegSyncCloseDelay, 12000, 1'b1, "SYNC_CLOSE_DELAY");
     wait_switch(real'(base + 135000));
-    check_closes(enabled_ns, 50000, 10000, 0, "after the refused writes", closes_old);
+    check_closes(closes, "after the refused writes", closes_old);
 
     // taken while disabled, then enabled again at 60 us and 12 us
     env.bus.write(RegControl, 32'h0);
@@ -380,9 +362,8 @@ class hg_egress_tests;
     wait_switch(real'(base + 143000));
     env.bus.write(RegControl, 32'h1);
     closes.enabled();
-    enabled_ns = longint'(env.model.ns_at($realtime));
     wait_switch(real'(base + 300000));
-    check_closes(enabled_ns, 60000, 12000, closes_old, "with the new settings", closes_new);
+    check_closes(closes, "with the new settings", closes_new);
 
     // master 0 on the host port
     record.valid = 1'b1;

@@ -90,12 +90,9 @@ class hg_servo_tests extends hg_sync_tests;
       if (sync.state == SyncSynchronized && synchronized_at < 0) synchronized_at = index;
       if (previous == SyncSynchronized && sync.state == SyncLost) lost_at = index;
 
-      // The time moves across the close by its step alone, on top of the rate before
-      // and after the close. The close falls at the first point c x L + D after the
-      // early sample.
+      // the time moves across the close by its step alone, on top of the rate before and after it
       begin
-        longint unsigned close_ns = ((ns - sync.close_delay) / sync.cycle_len + 1) * sync.cycle_len
-            + sync.close_delay;
+        longint unsigned close_ns = 64'(judged_point);
         real rate_before = (real'(ResetIncrement) + real'(rate_prior)) / 4294967296.0;
         real rate_after = (real'(ResetIncrement) + real'(sync.rate)) / 4294967296.0;
         real cycles = (late_at - sampled) / env.model.core_period;

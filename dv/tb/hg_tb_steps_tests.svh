@@ -6,9 +6,6 @@ class hg_steps_tests extends hg_sync_tests;
   real         worst_move;
   string       visited = "";
 
-  // switch time from which the close points were last worked out, or -1
-  real         mark = -1.0;
-
   function new(hg_tests base);
     super.new(base);
   endfunction
@@ -29,6 +26,12 @@ class hg_steps_tests extends hg_sync_tests;
     end
   endfunction
 
+  // the masters' true time re-based on the switch's time as it now runs
+  task align_masters();
+    env.api.calibrate_time();
+    sync.epoch_ns = env.model.ns_origin - env.model.time_origin / 1000.0;
+  endtask
+
   // switch time less true time
   task switch_error(output real error);
     longint unsigned ns;
@@ -38,21 +41,25 @@ class hg_steps_tests extends hg_sync_tests;
   endtask
 
   // The frames of master cycle m join the collection that is open in switch time
-  // when they arrive, which is the first close point after both the arrival and the
-  // mark. A frame within 2 us of a close point is an error of the test.
+  // when they arrive, the one of the first close point after the arrival. A frame
+  // within 2 us of a close point is an error of the test.
   task plan_frames(longint cycle, real error, output longint collection);
     real length = real'(sync.cycle_len);
-    real delay = real'(sync.close_delay);
     collection = -1;
     foreach (sync.masters[i]) begin
       hg_sync_master master = sync.masters[i];
       hg_sync_frame frame;
       real arrival = real'(cycle) * length + real'(master.send_offset_ns) + master.link_ns + 100.0
           + error;
-      longint joined = longint'($floor(((arrival > mark ? arrival : mark) - delay) / length)) + 1;
-      real to_close = real'(joined) * length + delay - arrival;
-      real from_close = arrival - (real'(joined - 1) * length + delay);
+      longint point = points.next_close;
+      longint joined;
+      real to_close;
+      real from_close;
       if (!master.active) continue;
+      while (real'(point) <= arrival) point += longint'(sync.cycle_len);
+      joined = (point - longint'(sync.close_delay)) / longint'(sync.cycle_len);
+      to_close = real'(point) - arrival;
+      from_close = arrival - real'(point - longint'(sync.cycle_len));
       if (to_close < 2000.0 || from_close < 2000.0)
         tb_error($sformatf("cycle %0d: master %0d arrives %.0f ns from a close point", cycle,
                            master.id, to_close < from_close ? to_close : from_close));
@@ -80,20 +87,6 @@ class hg_steps_tests extends hg_sync_tests;
     end
   endtask
 
-  // Number of the close that follows the close of collection c with a step of s ns
-  // (0 for none). The step takes effect e after the close, so the mark is
-  // c x L + D + e + s + (D - e) and the next close is the first point after it.
-  function longint next_collection(longint collection, longint step, string when);
-    longint mark_ns = collection * sync.cycle_len + 2 * sync.close_delay + step;
-    longint past_point = (mark_ns - sync.close_delay) % sync.cycle_len;
-    if (step == 0) return collection + 1;
-    if (past_point < 100 || past_point > sync.cycle_len - 100)
-      tb_error($sformatf("%s: a step of %0d ns puts the mark within 100 ns of a close point",
-                         when, step));
-    mark = real'(mark_ns);
-    return (mark_ns - sync.close_delay) / sync.cycle_len + 1;
-  endfunction
-
   // One master cycle and the one close that must follow it. A negative tolerance
   // skips the step check, and a negative state the state check.
   task run_close(longint cycle, int expected, longint step_about, int tolerance, string label);
@@ -118,8 +111,10 @@ class hg_steps_tests extends hg_sync_tests;
 
     switch_error(error);
     plan_frames(cycle, error, collection);
-    close_at = sync.time_at(real'(collection) * real'(sync.cycle_len) + real'(sync.close_delay)
-                            - error);
+    if (32'(collection) != points.open_collection())
+      tb_error($sformatf("%s: the frames join collection %0d, the next close is that of %0d", when,
+                         collection, points.open_collection()));
+    close_at = sync.time_at(real'(points.next_close) - error);
 
     // nothing closes between the last close and the frames of this cycle
     wait_phase(cycle, 6500.0);
@@ -143,7 +138,7 @@ class hg_steps_tests extends hg_sync_tests;
     #(close_at + 5000000.0 - $realtime);
     env.api.read_time(late_ns, late_at);
     judge_cycle(collection, ns, sampled, 1'b1);
-    next = next_collection(collection, sync.last_step, when);
+    next = longint'(points.open_collection());
     if (next_shown != 32'(next))
       mismatch($sformatf("%s: SYNC_COLLECTION %0d 1 us after the close of %0d with a step of %0d ns, expected %0d",
                          when, next_shown, collection, sync.last_step, next));
@@ -164,7 +159,7 @@ class hg_steps_tests extends hg_sync_tests;
 
     // the time moves across the close by the step and by the rates before and after it
     begin
-      longint unsigned close_ns = 64'(collection * sync.cycle_len + sync.close_delay);
+      longint unsigned close_ns = 64'(judged_point);
       real rate_before = (real'(ResetIncrement) + real'(rate_prior)) / 4294967296.0;
       real rate_after = (real'(ResetIncrement) + real'(sync.rate)) / 4294967296.0;
       real cycles = (late_at - sampled) / env.model.core_period;
@@ -202,8 +197,7 @@ class hg_steps_tests extends hg_sync_tests;
     realtime sampled;
     int changes = sync.state_changes;
     wait_phase(cycle, 20000.0);
-    env.bus.write(RegControl, 32'h0);
-    sync.disable_sync();
+    sync_off();
     check_state("after SYNC_ENABLE was cleared");
     check_irq(changes, "after SYNC_ENABLE was cleared");
     if (shift != 0) begin
@@ -214,9 +208,7 @@ class hg_steps_tests extends hg_sync_tests;
       env.api.calibrate_time();
     end
     wait_phase(cycle, 40000.0);
-    env.bus.write(RegControl, 32'h1);
-    sync.enabled = 1'b1;
-    mark = -1.0;
+    sync_on();
   endtask
 
   task run_sync_negative_step();
@@ -244,8 +236,7 @@ class hg_steps_tests extends hg_sync_tests;
     env.api.calibrate_time();
     cycle = longint'($floor(sync.global_ns($realtime) / real'(sync.cycle_len))) + 1;
     wait_phase(cycle, 45000.0);
-    env.bus.write(RegControl, 32'h1);
-    sync.enabled = 1'b1;
+    sync_on();
     cycle++;
 
     // coldstart, then steps back and forward while integrating
@@ -270,10 +261,9 @@ class hg_steps_tests extends hg_sync_tests;
     // point, and the records that follow are more than 8,192 ns after it.
     wait_phase(cycle - 1, 41000.0);
     env.api.read_time(ns, sampled);
-    set_time(64'(ns + 20000));
+    set_time_followed(64'(ns + 20000));
     #(20.0 * env.model.core_period);
     env.api.calibrate_time();
-    mark = -1.0;
     run_close(cycle++, SyncSynchronized, 0, 0, "synchronized, masters 20 us behind");
     run_close(cycle++, SyncLost, 0, 0, "synchronized, masters 20 us behind");
     run_close(cycle++, SyncIntegrating, -20000, 200, "lost, masters 20 us behind");

@@ -56,7 +56,7 @@ function automatic int unsigned sync_hash(int unsigned a, int unsigned b);
 endfunction
 
 typedef class hg_sync_model;
-typedef class hg_sync_idle_closes;
+typedef class hg_sync_close_points;
 
 class hg_sync_master;
   hg_sync_model    model;
@@ -324,17 +324,6 @@ class hg_sync_model;
     if (bad > 15) bad = 15;
   endfunction
 
-  // the first close point c x L + D after the given time, and the number of its collection
-  function longint unsigned close_after(longint unsigned ns);
-    if (ns < close_delay) return close_delay;
-    return ((ns - close_delay) / cycle_len + 1) * cycle_len + close_delay;
-  endfunction
-
-  function longint unsigned collection_after(longint unsigned ns);
-    if (ns < close_delay) return 0;
-    return (ns - close_delay) / cycle_len + 1;
-  endfunction
-
   function void disable_sync();
     set_state(SyncColdstart);
     integral = 0;
@@ -344,9 +333,18 @@ class hg_sync_model;
 endclass
 
 class hg_sync_tests;
-  hg_tests      tests;
-  hg_env        env;
-  hg_sync_model sync;
+  hg_tests             tests;
+  hg_env               env;
+  hg_sync_model        sync;
+  hg_sync_close_points points;
+
+  // point and number of the last judged close, the point in the time before its step
+  longint              judged_point;
+  bit           [31:0] judged_collection;
+
+  // A step that the reconfiguration controller holds takes effect this much later than 38
+  // core cycles after its close. It applies to the next judged close only.
+  longint              step_delay_ns;
 
   // per cycle of the run: the frames sent, in arrival order
   hg_sync_frame cycle_frames[longint][$];
@@ -367,6 +365,8 @@ class hg_sync_tests;
     tests = base;
     env   = base.env;
     sync  = new();
+    points = new(env.model, sync);
+    points.api = env.api;
   endfunction
 
   function void mismatch(string message);
@@ -601,8 +601,11 @@ class hg_sync_tests;
                ));
   endtask
 
-  // checks every record of one master cycle in arrival order, then the close
+  // Checks every record of one master cycle in arrival order, then the close. The close judged
+  // is the next one that the close points give, and the records are checked against its number.
   task judge_cycle(longint cycle, longint unsigned measured, realtime measured_at, bit check_rate);
+    longint point = points.next_close;
+    bit [31:0] collection = points.open_collection();
     longint readings[$];
     int ids[$];
     bit holds[SyncMasters];
@@ -625,7 +628,7 @@ class hg_sync_tests;
       if (!frame.sent) continue;
       offset = reading(frame, measured, measured_at);
       id = field % 8;
-      verdict = check_record(frame, offset, cycle, past_coldstart, holds);
+      verdict = check_record(frame, offset, longint'(collection), past_coldstart, holds);
       sync.verdicts[verdict]++;
       if (verdict != Accepted) continue;
       holds[id] = 1'b1;
@@ -665,17 +668,30 @@ class hg_sync_tests;
       check_master_offset(id, sync.last_offset[id], $sformatf("cycle %0d", cycle));
     end
     sync.close(usable, o8);
+
+    // a step takes effect 38 core cycles after its close unless it is held
+    points.judged(point);
+    judged_point = point;
+    judged_collection = collection;
+    if (sync.last_step != 0) begin
+      longint effect_ns = point + longint'(39.0 * env.model.ns_per_cycle) + step_delay_ns;
+      points.moved(effect_ns, effect_ns + sync.last_step);
+    end
+    step_delay_ns = 0;
     if ($test$plusargs("TRACE_SYNC"))
       tb_info($sformatf(
-              "cycle %0d: %0d readings, usable %0d, o8 %0d, model state %s good %0d bad %0d rate %0d",
+              "cycle %0d: close of %0d at %0d ns, %0d readings, usable %0d, o8 %0d, model state %s good %0d bad %0d rate %0d, next close %0d ns",
               cycle,
+              collection,
+              point,
               readings.size(),
               usable,
               o8,
               sync.state.name(),
               sync.good,
               sync.bad,
-              sync.rate
+              sync.rate,
+              points.next_close
               ));
     check_state($sformatf("after cycle %0d", cycle));
     env.bus.read(RegSyncSteps, value);
@@ -688,21 +704,25 @@ class hg_sync_tests;
                sync.last_step
                ));
 
-    // the open collection follows from the switch's own time
+    // the open collection follows from the mark, and the read must come before the next close
     begin
       longint unsigned now_ns;
       realtime now_at;
-      longint unsigned open;
       env.api.read_time(now_ns, now_at);
       env.bus.read(RegSyncCollection, value);
-      open = sync.collection_after(now_ns);
-      if (value != 32'(open))
+      if (longint'(now_ns) > points.next_close - points.margin_ns)
+        tb_error($sformatf("cycle %0d: SYNC_COLLECTION read at %0d ns, next close point %0d ns",
+                           cycle, now_ns, points.next_close));
+      if (value != points.open_collection())
         mismatch($sformatf(
-                 "cycle %0d: SYNC_COLLECTION %0d at switch time %0d, expected %0d",
+                 "cycle %0d: SYNC_COLLECTION %0d after the close of %0d at %0d ns with a step of %0d ns, expected %0d (next close at %0d ns)",
                  cycle,
                  value,
-                 now_ns,
-                 32'(open)
+                 collection,
+                 point,
+                 sync.last_step,
+                 points.open_collection(),
+                 points.next_close
                  ));
     end
     if (check_rate) begin
@@ -769,20 +789,9 @@ class hg_sync_tests;
   endtask
 
   // No master sends after the last judged close, so from the next close point on every
-  // close is empty and short. The time is read after that close and its step, and at
-  // least 2 us before the next point.
+  // close is empty and short.
   task predict_idle_closes();
-    hg_sync_idle_closes idle_closes;
-    longint unsigned ns;
-    longint unsigned next_close;
-    realtime sampled;
-    env.api.read_time(ns, sampled);
-    next_close = sync.close_after(ns);
-    if (next_close - ns < 2000)
-      tb_error($sformatf("idle closes predicted at %0d ns, %0d ns before a close point", ns,
-                         next_close - ns));
-    idle_closes = new(this, next_close);
-    env.api.sync_prediction = idle_closes;
+    env.api.sync_prediction = points;
   endtask
 
   // every counter of the unit against the model
@@ -860,12 +869,33 @@ class hg_sync_tests;
     env.api.calibrate_time();
   endtask
 
+  // The time map is read again first, so that the mark of an enable and the end of the
+  // closes at a disable are known.
+  task sync_on();
+    env.api.calibrate_time();
+    env.bus.write(RegControl, 32'h1);
+    sync.enabled = 1'b1;
+    points.enabled();
+  endtask
+
+  task sync_off();
+    env.api.calibrate_time();
+    env.bus.write(RegControl, 32'h0);
+    points.disabled();
+  endtask
+
+  // a set that the close points follow; its mark depends on the time since the last close
+  task set_time_followed(bit [63:0] target);
+    env.api.calibrate_time();
+    set_time(target);
+    points.moved(points.now_ns(), longint'(target));
+  endtask
+
   // enable at 35 us into a master cycle, clear of every burst and close
   task enable_sync(output longint cycle);
     cycle = longint'($floor(sync.global_ns($realtime) / real'(sync.cycle_len))) + 1;
     wait_phase(cycle, 35000.0);
-    env.bus.write(RegControl, 32'h1);
-    sync.enabled = 1'b1;
+    sync_on();
     cycle++;
   endtask
 
@@ -1049,18 +1079,14 @@ class hg_sync_tests;
 
       // clearing SYNC_ENABLE returns to coldstart at once and counts as synchronized
       if (first && (phase == 6 || phase == 8)) begin
-        env.bus.write(RegControl, 32'h0);
-        sync.disable_sync();
+        sync_off();
         check_state("after SYNC_ENABLE was cleared");
       end
       if (first && phase == 8) begin
         env.bus.write(RegSyncLimits, 32'h0003_0401);
         sync.min_masters = 1;
       end
-      if (first && (phase == 7 || phase == 8)) begin
-        env.bus.write(RegControl, 32'h1);
-        sync.enabled = 1'b1;
-      end
+      if (first && (phase == 7 || phase == 8)) sync_on();
       foreach (sync.masters[i]) sync.masters[i].active = masks[phase][i];
       plan_cycle(cycle);
       wait_phase(cycle, 6500.0);
@@ -1160,7 +1186,7 @@ class hg_sync_tests;
     steps_before = sync.verdicts[DropStep];
     accepted_before = sync.accepted;
     wait_phase(cycle, 20000.0);
-    set_time(64'(cycle * sync.cycle_len + 20000));
+    set_time_followed(64'(cycle * sync.cycle_len + 20000));
     #(20.0 * env.model.core_period);
     env.api.calibrate_time();
     early.push_back(send_at(sync.masters[0], cycle, step_first + 2000000.0));
@@ -1357,52 +1383,5 @@ class hg_sync_tests;
         worst,
         late
     );
-  endtask
-endclass
-
-// The model's counts up to the last close it judged, and an empty close at every close point
-// from first_close until synchronization is switched off at end_ns. A test hands this to the
-// end-of-test comparison once its masters have stopped and the time base takes no further
-// step, so each later close is short and moves no other counter.
-class hg_sync_idle_closes extends hg_sync_prediction;
-  hg_sync_tests    cases;
-  longint unsigned first_close;
-  longint unsigned end_ns = 64'hffff_ffff_ffff_ffff;
-
-  function new(hg_sync_tests owner, longint unsigned close_ns);
-    cases       = owner;
-    first_close = close_ns;
-  endfunction
-
-  task expected_counts(output bit [31:0] counts[$]);
-    hg_sync_model sync = cases.sync;
-    longint unsigned length = sync.cycle_len;
-    longint unsigned now_ns;
-    longint unsigned last_ns;
-    longint unsigned since_close;
-    longint unsigned idle;
-    realtime sampled;
-
-    // while the unit still closes, keep the reads that follow clear of a close and of the
-    // counter update after it
-    forever begin
-      cases.env.api.read_time(now_ns, sampled);
-      if (now_ns >= end_ns) break;
-      since_close = (now_ns + length - sync.close_delay) % length;
-      if (since_close >= 2000 && since_close + 4000 < length) break;
-      #(3000000.0);
-    end
-    last_ns = now_ns < end_ns ? now_ns : end_ns;
-    idle = last_ns < first_close ? 0 : (last_ns - first_close) / length + 1;
-    if ($test$plusargs("TRACE_SYNC"))
-      tb_info($sformatf("%0d empty closes from %0d ns to %0d ns", idle, first_close, last_ns));
-
-    counts = {};
-    for (int reason = 0; reason < 6; reason++) counts.push_back(sync.verdicts[reason]);
-    counts.push_back(32'(sync.closes + idle));
-    counts.push_back(32'(sync.short_closes + idle));
-    counts.push_back(sync.spread_closes);
-    counts.push_back(sync.steps);
-    for (int id = 0; id < SyncMasters; id++) counts.push_back(sync.accepted[id]);
   endtask
 endclass

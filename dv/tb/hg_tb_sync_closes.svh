@@ -4,6 +4,7 @@
 class hg_sync_close_points extends hg_sync_prediction;
   hg_sync_model sync;
   hg_model      model;
+  hg_api        api;
   bit           running;
   longint       next_close;
   longint       last_close;
@@ -29,6 +30,11 @@ class hg_sync_close_points extends hg_sync_prediction;
     longint delay = longint'(sync.close_delay);
     if (mark < delay) return delay;
     return ((mark - delay) / length + 1) * length + delay;
+  endfunction
+
+  // number of the next close, shown in SYNC_COLLECTION
+  function bit [31:0] open_collection();
+    return 32'((next_close - longint'(sync.close_delay)) / longint'(sync.cycle_len));
   endfunction
 
   function void check_clear(longint at_ns, string what);
@@ -95,7 +101,8 @@ class hg_sync_close_points extends hg_sync_prediction;
 
   // A step or set that took effect at old_ns in the old time. The last close then lies e ns
   // before it, and the next close is the first point after m = t + max(0, D - e). A set
-  // before the first close since SYNC_ENABLE was set leaves m = t.
+  // before the first close since SYNC_ENABLE was set leaves m = t. The mark may lie below D
+  // and the step may have any size.
   function void moved(longint old_ns, longint new_ns);
     longint mark = new_ns;
     longint delay = longint'(sync.close_delay);
@@ -116,13 +123,13 @@ class hg_sync_close_points extends hg_sync_prediction;
   task expected_counts(output bit [31:0] counts[$]);
     // keep the reads that follow clear of a close and of the counter update after it
     if (running) begin
+      if (api != null) api.calibrate_time();
       forever begin
-        longint since = (now_ns() - longint'(sync.close_delay)) % longint'(sync.cycle_len);
-        if (since < 0) since += longint'(sync.cycle_len);
-        if (since >= 2000 && since + 4000 < longint'(sync.cycle_len)) break;
+        longint now = now_ns();
+        count_until(now);
+        if (next_close - now >= 4000 && (!closed || now - last_close >= 2000)) break;
         #(1000000.0);
       end
-      advance(now_ns(), "counter check");
     end
     if ($test$plusargs("TRACE_SYNC"))
       tb_info($sformatf("%0d empty closes of %0d, %0d steps", empty_closes, sync.closes,

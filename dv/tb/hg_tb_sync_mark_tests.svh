@@ -12,7 +12,7 @@ class hg_sync_mark_tests;
     env     = base.env;
     masters = new(base);
     sync    = masters.sync;
-    closes  = new(env.model, sync);
+    closes  = masters.points;
   endfunction
 
   // masters re-aligned to the switch's time as it now runs
@@ -72,11 +72,9 @@ class hg_sync_mark_tests;
                        $sformatf("%s, 1.5 us after close %0d", name, cycle));
       masters.wait_phase(cycle, point + 10000.0);
       masters.judge_cycle(cycle, ns, sampled, 1'b1);
-      closes.judged(longint'(cycle) * longint'(sync.cycle_len) + longint'(sync.close_delay));
-      if (sync.last_step != 0) begin
-        longint effect_ns = closes.last_close + longint'(39.0 * env.model.ns_per_cycle);
-        closes.moved(effect_ns, effect_ns + sync.last_step);
-      end
+      if (masters.judged_point != longint'(cycle) * longint'(sync.cycle_len)
+          + longint'(sync.close_delay))
+        tb_error($sformatf("%s: close %0d judged at %0d ns", name, cycle, masters.judged_point));
       env.api.calibrate_time();
       reached = {reached, $sformatf(" %0d:%s", cycle, sync.state.name())};
     end

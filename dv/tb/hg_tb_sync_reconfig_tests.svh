@@ -113,7 +113,6 @@ class hg_sync_reconfig_tests extends hg_reconfig_tests;
     longint step;
     real before_flip;
     real after_flip;
-    hg_sync_idle_closes idle_closes;
 
     // five masters on ports 0 to 4, sending 12.5 us later than in the sync tests so that
     // a close falls between a commit point and its boundary
@@ -163,8 +162,7 @@ class hg_sync_reconfig_tests extends hg_reconfig_tests;
     cycle = longint'($floor(sync.global_ns($realtime) / real'(sync.cycle_len)));
     if (sync.global_ns($realtime) > real'(cycle) * real'(sync.cycle_len) + 33000.0) cycle++;
     masters.wait_phase(cycle, 35000.0);
-    bus.write(RegControl, 32'h1);
-    sync.enabled = 1'b1;
+    masters.sync_on();
     tt.synced = 1'b0;
     cycle++;
     for (int index = 0; sync.state != SyncSynchronized; index++) begin
@@ -252,7 +250,7 @@ class hg_sync_reconfig_tests extends hg_reconfig_tests;
     // state that the refusal left; it is switched on after the commit point, and the coldstart
     // close then requests a step 5 us before the boundary
     sched.write_control(1'b0, tt.bank_of(api.cycle_now()), 1'b1);
-    sync.disable_sync();
+    masters.points.disabled();
     tt.synced = 1'b1;
     follow_rate();
     commit_plan(plan, 2 * (cycle + 1) + 1, "commit 5 (flight) before a held step");
@@ -275,12 +273,16 @@ class hg_sync_reconfig_tests extends hg_reconfig_tests;
     steps_before = value;
     sched.write_control(1'b1, tt.bank_of(api.cycle_now()), 1'b1);
     sync.enabled = 1'b1;
+    masters.points.enabled();
     tt.synced = 1'b0;
     begin
       longint unsigned ns;
       realtime sampled;
       masters.wait_phase(cycle, 16000.0);
       masters.sample_target(1'b0, ns, sampled);
+
+      // the step is held until the flip at the boundary
+      masters.step_delay_ns = longint'(cycle_start(boundary)) - masters.points.next_close;
       judge(cycle, ns, sampled);
     end
     if (sync.state != SyncIntegrating)
@@ -307,19 +309,8 @@ class hg_sync_reconfig_tests extends hg_reconfig_tests;
     masters.check_sync_counters();
     foreach (dispatch.feeds[port]) dispatch.feeds[port].be_on = 1'b0;
 
-    // no master sends again, so every later close is empty and short; the held step went
-    // forward by about 1 us, 5 us after the close that asked for it, so the first of them is
-    // the next close point after the current time
-    begin
-      longint unsigned ns;
-      realtime sampled;
-      env.api.read_time(ns, sampled);
-      idle_closes = new(
-          masters,
-          ((ns - sync.close_delay) / sync.cycle_len + 1) * sync.cycle_len + sync.close_delay
-      );
-      env.api.sync_prediction = idle_closes;
-    end
+    // no master sends again, so every later close is empty and short
+    env.api.sync_prediction = masters.points;
 
     // the dispatcher seeks again after the step; the first flight entry is 4 us in
     tt.advance_all(cycle_start(boundary) + 200.0);
@@ -329,8 +320,7 @@ class hg_sync_reconfig_tests extends hg_reconfig_tests;
 
     // stopping the schedule also clears SYNC_ENABLE, after which the unit closes nothing
     sched.stop(cycle_start(boundary) + 23500.0);
-    sync.disable_sync();
-    idle_closes.end_ns = longint'(cycle_start(boundary) + 23500.0);
+    masters.points.disabled();
     dispatch.stop_feeds();
     dispatch.finish(streams);
     tests.check_link_errors();
