@@ -52,19 +52,21 @@ within 2,000 reads, because sync masters may still be sending. The four
 words of the ECC log of every RAM without an injected error must read zero,
 and so must the synchronization counters when ``SYNC_ENABLE`` has never been
 written as 1. Once it has been, the synchronization counters must equal the
-counts of the synchronization model. In the tests that follow the closes
-with their own masters (``sync_target``, ``sync_faulty``, ``sync_coldstart``,
-``sync_checks``, ``sync_eight_masters``, ``sync_lost_step``,
-``sync_negative_step`` and ``sync_reconfig``), every close after the masters
-have stopped is empty and counts in ``SYNC_CLOSES`` and ``SYNC_SHORT`` alone,
-until ``SYNC_ENABLE`` is cleared. In ``tt_late_full_empty``,
-``reconfig_corners``, ``reconfig_refusals``, ``sync_settings``,
-``servo_step_schedule`` and ``sync_mark_below_delay`` the close points are
-followed from every enable, clear, step and set that the test makes, as given
-under Integration cycles, and every close that the test does not judge with the synchronization model
-is empty and counts the same way. An enable, clear, step or set within 500 ns
-of a close point is an error of the test. The TT, reconfiguration, schedule,
-timing and edge tests run the check beside their own checks.
+counts of the synchronization model. Every test that enables
+synchronization follows the close points as given under Integration cycles,
+from every enable, clear and set that it makes and from the step of every
+close that it judges. The mark may lie below D and a step may have any size.
+The close point and number of every judged close, the ``SYNC_COLLECTION``
+expected after it and the first close after the last judged one come from
+these close points alone, and never from a time read after a close. Every
+close that the test does not judge with the synchronization model is empty
+and counts in ``SYNC_CLOSES`` and ``SYNC_SHORT`` alone, so in the tests with
+their own masters every close after the masters have stopped counts that way
+until ``SYNC_ENABLE`` is cleared. An enable, clear, step, set or mark within
+500 ns of a close point is an error of the test, and so is a
+``SYNC_COLLECTION`` read within 500 ns of the next close point. The TT,
+reconfiguration, schedule, timing and edge tests run the check beside their
+own checks.
 
 .. list-table::
    :header-rows: 1
@@ -457,8 +459,8 @@ timing and edge tests run the check beside their own checks.
        clock 95 ppm slow, 110 cycles of 50 us. From the tenth cycle on the
        switch time stays within 20 ns of the correct masters' midpoint.
        Every reading, average, rate, state and counter against the model,
-       and ``SYNC_STEPS`` after every close, as in every test that follows
-       the closes. Its counter check at the end includes the synchronization
+       and ``SYNC_STEPS`` and ``SYNC_COLLECTION`` after every close, as in
+       every test that judges closes with the synchronization model. Its counter check at the end includes the synchronization
        counters, which count the closes after the last master cycle as short.
    * - ``sync_faulty``
      - A master sending two readings per cycle inside the acceptance window,
@@ -551,6 +553,28 @@ timing and edge tests run the check beside their own checks.
        must show that number.
        The state, ``SYNC_STEPS``, the rate and the time moved across each
        close against the model, and every counter at the end.
+   * - ``sync_step_collections``
+     - The four masters and settings of ``sync_negative_step`` with
+       ``SYNC_CLOSE_DELAY`` 30,000 and L 50,000 ns, and the core clock 45 ppm
+       fast, in steps whose next close lies on the other side of a close
+       point from a time read 5 us after the close. A coldstart close with
+       the masters 12 us behind steps back by more than 5.6 us and less than
+       D, so the next close is that of c + 1. After a restart with the switch
+       set 32 us back, a coldstart close steps forward by more than L - D and
+       less than L - 5.6 us. It holds the frames of the next master cycle,
+       so the close of c + 1 is passed over and the next close is that of
+       c + 2. Then the switch is set to 2 us with synchronization off, the
+       masters are re-based on its time 12 us behind it, and synchronization
+       is enabled at 5 us. The coldstart close at D is collection 0 and steps
+       back by 12 us, so the next close is that of collection 1. A
+       ``TIME_SET`` to 1 us made 15 us after that close while
+       ``SYNCHRONIZED`` gives m = 16 us, and the masters' frames that arrive
+       before the mark are accepted into collection 0, which closes at D.
+       ``SYNC_COLLECTION`` 1 us and about 5 us after every close,
+       ``SYNC_CLOSES`` and ``SYNC_SHORT`` before and after every close, the
+       state, the steps, the rate and the time moved across each close
+       against the model, and every counter and the masters' frames at the
+       end.
    * - ``sync_mark_below_delay``
      - Four masters aligned to the switch's time, ``SYNC_CLOSE_DELAY``
        20,000 and L 50,000 ns, in three runs whose mark lies below D:

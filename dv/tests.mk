@@ -17,7 +17,7 @@ TESTS := forwarding registers buffer_exhaustion throughput_random throughput_mix
 	cycle_timing sync_reconfig cycle_one_second tt_window_edges sync_eight_masters sync_lost_step time_increment \
 	sync_negative_step \
 	arrival_rx_reset reset_tx_first_cycle servo_step_schedule \
-	high_words counter_carry sync_mark_below_delay
+	high_words counter_carry sync_mark_below_delay sync_step_collections
 
 # about 17 and 8 CPU minutes, so they run by make test-long and not by make test
 LONG_TESTS := throughput_random_long throughput_mix_long
@@ -44,6 +44,7 @@ sync_residence_ARGS := +CORE_PPM=-100
 sync_eight_masters_ARGS := +CORE_PPM=-50
 sync_lost_step_ARGS := +CORE_PPM=30
 sync_negative_step_ARGS := +CORE_PPM=30
+sync_step_collections_ARGS := +CORE_PPM=-45
 
 # the servo corrects a core clock 90 ppm fast while the schedule runs
 sync_reconfig_ARGS := +CORE_PPM=-90

@@ -13,6 +13,7 @@ class hg_steps_tests extends hg_sync_tests;
   task run(string name);
     case (name)
       "sync_negative_step": run_sync_negative_step();
+      "sync_step_collections": run_sync_step_collections();
       default: tb_error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -300,6 +301,106 @@ class hg_steps_tests extends hg_sync_tests;
         },
         closes_run,
         visited,
+        sync.closes,
+        sync.short_closes,
+        sync.steps,
+        worst_move
+    );
+  endtask
+
+  // With D at 30 us, a step back by 12 us is followed by the close of c + 1 and a step
+  // forward by 32 us passes over c + 1. In both cases the next close point lies beyond a
+  // time read 5 us after the close. The last closes follow a set near 0, with marks below D.
+  task run_sync_step_collections();
+    longint cycle;
+    longint first;
+    int changes;
+    string shown = "";
+    real ppm[4] = '{25.0, -40.0, 10.0, -20.0};
+    real delay[4] = '{600.0, 850.0, 450.0, 1000.0};
+
+    for (int id = 0; id < 4; id++) begin
+      hg_sync_master master = new(sync, id, id, 300 + id, ppm[id], delay[id], 1000 + 300 * id);
+      add_master(master);
+      base_offsets.push_back(master.send_offset_ns);
+    end
+    env.bus.write(RegIrqEnable, 32'(1) << SyncIrqBit);
+    env.bus.write(RegSyncWindow, 500);
+    sync.window = 500;
+    env.bus.write(RegSyncLimits, 32'h0002_0103);
+    sync.sync_cycles = 1;
+    sync.loss_cycles = 2;
+    env.bus.write(RegSyncCloseDelay, 30000);
+    sync.close_delay = 30000;
+
+    // switch 12 us ahead, enabled 40 us into a master cycle
+    set_time(64'(longint'(sync.global_ns($realtime)) + 12000));
+    #(20.0 * env.model.core_period);
+    env.api.calibrate_time();
+    cycle = longint'($floor(sync.global_ns($realtime) / real'(sync.cycle_len))) + 1;
+    wait_phase(cycle, 40000.0);
+    sync_on();
+    cycle++;
+
+    // step back by 12 us, then forward by 32 us from a restart with the switch behind
+    first = closes_run;
+    run_close(cycle++, SyncIntegrating, -12000, 200, "coldstart, masters 12 us behind");
+    shown = {shown, $sformatf(" %0d", points.open_collection() - judged_collection)};
+    run_close(cycle++, -1, 0, 20, "aligned after a step back of 12 us");
+    restart(cycle++, -32000);
+    run_close(cycle++, SyncIntegrating, 32000, 200, "coldstart, masters 32 us ahead");
+    shown = {shown, $sformatf(" %0d", points.open_collection() - judged_collection)};
+    run_close(cycle++, -1, 0, 20, "aligned after a step forward of 32 us");
+
+    // off, the switch set to 2 us and the masters re-based on it 12 us behind, on at 5 us
+    wait_phase(cycle, 20000.0);
+    changes = sync.state_changes;
+    sync_off();
+    check_state("after SYNC_ENABLE was cleared");
+    check_irq(changes, "after SYNC_ENABLE was cleared");
+    set_time(64'd2000);
+    #(20.0 * env.model.core_period);
+    align_masters();
+    set_bias(-12000.0);
+    wait_phase(0, 5000.0);
+    sync_on();
+    if (points.next_close != 30000)
+      tb_error($sformatf("close point model: %0d ns after an enable at 5 us", points.next_close));
+    run_close(0, SyncIntegrating, -12000, 200, "coldstart at D, masters 12 us behind");
+    shown = {shown, $sformatf(" %0d", points.open_collection() - judged_collection)};
+    run_close(1, -1, 0, 20, "aligned after a step back of 12 us at D");
+
+    // A set to 1 us, 15 us after the close of collection 1, gives m = 16 us. The masters
+    // send 9 us later from here on, so their frames reach the unit after the STEP period.
+    align_masters();
+    set_bias(0.0);
+    wait_phase(1, 45000.0);
+    set_time_followed(64'd1000);
+    #(20.0 * env.model.core_period);
+    align_masters();
+    if (points.next_close != 30000)
+      tb_error($sformatf("close point model: %0d ns after a set to 1 us", points.next_close));
+    foreach (base_offsets[i]) base_offsets[i] += 9000;
+    set_bias(0.0);
+    run_close(0, -1, 0, 20, "set to 1 us, 15 us after a close");
+    run_close(1, -1, 0, 20, "aligned after the set");
+    predict_idle_closes();
+
+    if (closes_extra != 0 || shorts_extra != 0)
+      tb_error($sformatf("%0d closes and %0d short closes that no master cycle accounts for",
+                         closes_extra, shorts_extra));
+    check_sync_counters();
+    tests.finish_and_check('{300, 301, 302, 303});
+    tests.results = $sformatf(
+        {
+          "D 30 us, L 50 us; %0d closes, one per master cycle, as state/step in ns ",
+          "(* state changed):%s; next collection less the stepped one after -12 us, +32 us and ",
+          "-12 us at D:%s; SYNC_CLOSES %0d, SYNC_SHORT %0d, SYNC_STEPS %0d; worst time move ",
+          "error %.1f ns"
+        },
+        closes_run - first,
+        visited,
+        shown,
         sync.closes,
         sync.short_closes,
         sync.steps,

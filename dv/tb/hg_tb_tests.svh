@@ -2216,7 +2216,7 @@ class hg_test_runner;
         hg_servo_tests servo = new(tests);
         servo.run(name);
       end
-      "sync_negative_step": begin
+      "sync_negative_step", "sync_step_collections": begin
         hg_steps_tests steps = new(tests);
         steps.run(name);
       end
