@@ -92,7 +92,7 @@ test-unit:
 # cover, an undecided induction or a time-out.
 # longest first, so make -j starts them first
 FORMAL_TASKS := overlap-narrow cuckoo-bmc buffer-bmc overlap-bmc overlap-invariants outcome-invariants outcome-bmc \
-	buffer-cover overlap-cover slots-bmc cuckoo-cover guard-prove guard-cover reconfig-prove \
+	buffer-cover overlap-cover slots-bmc cuckoo-cover overlap-prove guard-prove guard-cover reconfig-prove \
 	reconfig-cover slots-cover outcome-cover
 FORMAL_SBY_buffer := formal/buffer/hg_buffer.sby
 FORMAL_SBY_cuckoo := formal/classifier/hg_cuckoo.sby

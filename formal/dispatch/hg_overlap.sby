@@ -1,25 +1,37 @@
 [tasks]
+prove
 bmc
 narrow
 invariants
 cover
 
 [options]
-# Bounded. The bmc task runs 28 cycles from reset in the general
-# environment, where the first guarded lower-class commit can happen at
-# step 26. An entry is first resolved after a guarded commit at step 31, so
-# the narrow task carries all three properties to depth 32 in the narrowed
-# environment of the cover (see NARROW in the harness). It skips the checks
-# of the first 25 steps, which the bmc task covers in the wider
-# environment. The cover reaches that scenario at step 31.
+# The prove task proves p_commit_before_entry and p_send_resolves by
+# k-induction at depth 10, in the general environment with schedule stops
+# allowed. One invariant of the slot service, proved with them, closes the
+# step.
 #
-# No unbounded proof was found. k-induction at depth 14, with invariants
-# that kept the guard times of the slot service, the walker's last result
-# and its results in flight at or after the tracked frame end, passed its
-# base case but failed its step, because in an unreachable state the
-# walker's cursor lags time by many cycles. Bounding that lag needs an
-# invariant on the walker's progress against time. abc pdr left the outputs
-# undecided after 10 minutes.
+# p_entry_after_lower is bounded. The bmc task runs 28 cycles from reset in
+# the general environment, where the first guarded lower-class commit can
+# happen at step 26. An entry is first resolved after a guarded commit at
+# step 31, so the narrow task carries all three properties to depth 32 in
+# the narrowed environment of the cover (see NARROW in the harness). It
+# skips the checks of the first 25 steps, which the bmc task covers in the
+# wider environment. The cover reaches that scenario at step 31.
+#
+# p_entry_after_lower has no induction here, because this environment can
+# break it after about 2^30 cycles. Neither the slot answer nor the egress port's
+# acceptance has a bound, and an entry may wait for the egress port however
+# late. While a scrub discard waits, the walker keeps offering its due entry
+# and evaluates it again in every cycle. Once the entry is more than a cycle
+# behind, its result and the guard time move later by the cycle length at
+# every cycle start, and after about 2^31 ns the entry time that is handed
+# over lies before the tracked frame end in the signed 32-bit compare. A
+# cursor held back by 2^31 cycles is likewise read as far ahead. An induction
+# would need a bound on these waits, which the specification does not give.
+prove: mode prove
+prove: depth 10
+prove: timeout 3600
 bmc: mode bmc
 bmc: depth 28
 bmc: timeout 3600
@@ -35,12 +47,14 @@ cover: depth 32
 cover: timeout 3600
 
 [engines]
+prove: smtbmc yices
 bmc: smtbmc yices
 narrow: smtbmc yices
 invariants: smtbmc yices
 cover: btor btormc
 
 [script]
+prove: read_slang -D FORMAL -I rtl/include --top hg_overlap_harness hg_pkg.sv hg_ram_1r1w.sv hg_dispatch_table.sv hg_table_walker.sv hg_slot_service.sv hg_guard_limit.sv hg_wire_projection.sv hg_lower_select.sv hg_dispatch.sv hg_overlap_harness.sv
 bmc: read_slang -D FORMAL -I rtl/include -G ALLOW_STOP=0 --top hg_overlap_harness hg_pkg.sv hg_ram_1r1w.sv hg_dispatch_table.sv hg_table_walker.sv hg_slot_service.sv hg_guard_limit.sv hg_wire_projection.sv hg_lower_select.sv hg_dispatch.sv hg_overlap_harness.sv
 narrow: read_slang -D FORMAL -I rtl/include -G ALLOW_STOP=0 -G NARROW=1 --top hg_overlap_harness hg_pkg.sv hg_ram_1r1w.sv hg_dispatch_table.sv hg_table_walker.sv hg_slot_service.sv hg_guard_limit.sv hg_wire_projection.sv hg_lower_select.sv hg_dispatch.sv hg_overlap_harness.sv
 invariants: read_slang -D FORMAL -I rtl/include --top hg_overlap_harness hg_pkg.sv hg_ram_1r1w.sv hg_dispatch_table.sv hg_table_walker.sv hg_slot_service.sv hg_guard_limit.sv hg_wire_projection.sv hg_lower_select.sv hg_dispatch.sv hg_overlap_harness.sv
@@ -48,6 +62,7 @@ cover: read_slang -D FORMAL -I rtl/include -G ALLOW_STOP=0 -G NARROW=1 -G ZERO_T
 prep -top hg_overlap_harness
 # the dispatcher's own invariants are left to the invariants task, which
 # makes the deeper runs about ten times faster
+prove: chformal -assert -remove n:u_dut.* n:p_entry_after_lower
 bmc: chformal -assert -remove n:u_dut.*
 narrow: chformal -assert -remove n:u_dut.*
 cover: chformal -assert -remove n:u_dut.*
