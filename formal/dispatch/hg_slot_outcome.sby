@@ -1,33 +1,28 @@
 [tasks]
-bmc
-invariants
+prove
 cover
 
 [options]
-# Bounded, 16 cycles from reset: the slot initialization, an enqueue and an
-# entry that discards two late frames end by step 14. No induction was
-# found for the same reason as in hg_slots.sby.
-bmc: mode bmc
-bmc: depth 16
-bmc: timeout 3600
-invariants: mode bmc
-invariants: depth 16
-invariants: timeout 3600
+# Unbounded, by k-induction at depth 6. The harness ties the slot words,
+# the request in flight and the state of the slot service to the watched
+# frame and the entry in service (the h_ invariants). They are proved
+# together with the three properties and the own invariants of the slot
+# service and slot pipeline.
+prove: mode prove
+prove: depth 6
+prove: timeout 3600
 cover: mode cover
 cover: depth 16
 cover: timeout 3600
 
 [engines]
-# bitwuzla takes about half the time of yices on the two deep tasks
-bmc: smtbmc bitwuzla
-invariants: smtbmc bitwuzla
+prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
 read_slang -D FORMAL -I rtl/include --top hg_slot_outcome_harness hg_pkg.sv hg_ram_1r1w.sv hg_slot_pipeline.sv hg_slot_service.sv hg_slot_outcome_harness.sv
 prep -top hg_slot_outcome_harness
 memory_map
-bmc: chformal -assert -remove n:u_service.* n:u_slots.*
 cover: chformal -assert -remove n:u_service.* n:u_slots.*
 
 [files]

@@ -256,6 +256,264 @@ module hg_slot_outcome_harness
                 !(entry_done && own_entry_q) || watch_done_q || resolve)
 
 `ifdef FORMAL
+  // Induction invariants. The slot words, the request in flight and the
+  // service state are tied to the watched frame and the entry in service.
+  typedef struct packed {
+    hg_cell_t      handle;
+    hg_len_t       length;
+    logic          is_sync;
+    hg_cycle_num_t target_cycle;
+  } slot_frame_t;
+
+  typedef struct packed {
+    logic [1:0]  frames;
+    slot_frame_t newer;
+    slot_frame_t older;
+  } slot_word_t;
+
+  localparam logic [3:0] SERVE_IDLE = 4'd0;
+  localparam logic [3:0] SERVE_ENTRY_WAIT = 4'd2;
+  localparam logic [3:0] SERVE_SEND = 4'd3;
+  localparam logic [3:0] SERVE_LATE = 4'd4;
+  localparam logic [3:0] SERVE_EMPTY = 4'd5;
+  localparam logic [3:0] SERVE_SCRUB_WAIT = 4'd7;
+  localparam logic [3:0] SERVE_SCRUB_DROP = 4'd8;
+  localparam logic [1:0] OP_ENQ = 2'd3;
+
+  slot_word_t    [STREAMS-1:0] slot_word;
+  slot_frame_t                 modify_frame;
+  slot_frame_t                 service_frame;
+  logic          [        3:0] service_state;
+  hg_cycle_num_t               service_target;
+  hg_slot_req_t                service_request;
+  logic                        request_waits;
+  logic                        request_in_modify;
+  logic                        request_in_flight;
+  logic                        watch_live;
+  logic                        watch_older;
+  logic                        watch_newer;
+  logic                        watch_stored;
+  logic                        watch_answered;
+  logic          [        1:0] takes_done;
+
+  for (genvar stream = 0; stream < STREAMS; stream++) begin : g_slot_word
+    assign slot_word[stream] = u_slots.u_slot_ram.mem[stream];
+  end
+
+  assign modify_frame = u_slots.modify_frame_q;
+  assign service_frame = {
+    u_service.frame_q.handle,
+    u_service.frame_q.length,
+    u_service.frame_q.is_sync,
+    u_service.frame_q.target_cycle
+  };
+  assign service_state = u_service.state_q;
+  assign service_target = u_service.target_q;
+  assign service_request = '{
+          op: service_state == SERVE_SCRUB_WAIT ? HG_SLOT_SCRUB : HG_SLOT_TAKE,
+          stream: u_service.stream_q,
+          cycle: service_target
+      };
+
+  function automatic logic in_span(hg_cycle_num_t cycle);
+    return cycle - CYCLE_BASE < CYCLE_SPAN;
+  endfunction
+
+  function automatic logic is_watched(slot_frame_t frame);
+    return frame.is_sync && frame.handle == watch_handle_q && frame.target_cycle == watch_cycle_q;
+  endfunction
+
+  // the one request of the slot service, waiting, in the modify stage or answered
+  assign request_waits = u_slots.waiting_fill_q != '0;
+  assign request_in_modify = u_slots.modify_valid_q && u_slots.modify_op_q != OP_ENQ;
+  assign request_in_flight = request_waits || request_in_modify || slot_rsp_valid;
+
+  // where the watched frame is while it is in its slot
+  assign watch_live = watching_q && !watch_done_q && !watch_out_q
+                   && !(answer_q[1] && u_slots.enq_refused_q);
+  assign watch_older = slot_word[watch_stream_q].frames != 2'd0 && is_watched(
+      slot_word[watch_stream_q].older
+  );
+  assign watch_newer = slot_word[watch_stream_q].frames == 2'd2 && is_watched(
+      slot_word[watch_stream_q].newer
+  );
+  assign watch_stored = watch_live && !answer_q[0] && (watch_older || watch_newer);
+  assign watch_answered = slot_rsp_valid && slot_rsp.present && slot_rsp.is_sync;
+
+  // takes of the entry in service that have reached the slot word
+  assign takes_done = u_service.takes_q
+                    - 2'(service_state == SERVE_ENTRY_WAIT && (request_waits || request_in_modify));
+
+  // start-up sweep
+  logic init_quiet;
+
+  assign init_quiet = !watching_q && service_state == SERVE_IDLE && !u_slots.modify_valid_q
+                   && !request_waits && !u_slots.bypass_valid_q && !slot_rsp_valid
+                   && !enq_rsp_valid && answer_q == 2'b00
+                   && (u_slots.init_stream_q == 1'b0 || slot_word[0].frames == 2'd0);
+
+  `HG_INVARIANT(h_init_quiet, clk_i, rst_ni, u_slots.init_done_q || init_quiet)
+
+  // Slot words hold frames in admission order and within the span of
+  // cycles. Only the watched frame carries the sync flag.
+  logic [STREAMS-1:0] word_legal;
+
+  for (genvar stream = 0; stream < STREAMS; stream++) begin : g_word_legal
+    slot_word_t word;
+    logic       older_legal;
+    logic       newer_legal;
+
+    assign word = slot_word[stream];
+    assign older_legal = in_span(
+        word.older.target_cycle
+    ) && admitted_q[stream] && $signed(
+        last_cycle_q[stream] - word.older.target_cycle
+    ) >= 0 && (!word.older.is_sync || (watch_live && stream == int'(watch_stream_q) && is_watched(
+        word.older
+    )));
+    assign newer_legal = $signed(
+        word.newer.target_cycle - word.older.target_cycle
+    ) >= 0 && $signed(
+        last_cycle_q[stream] - word.newer.target_cycle
+    ) >= 0 && (!word.newer.is_sync || (watch_live && stream == int'(watch_stream_q) && is_watched(
+        word.newer
+    ) && !word.older.is_sync));
+    assign word_legal[stream] = word.frames != 2'd3 && (word.frames == 2'd0 || older_legal)
+                             && (word.frames != 2'd2 || newer_legal);
+  end
+
+  `HG_INVARIANT(h_word_legal, clk_i, rst_ni, !u_slots.init_done_q || word_legal == '1)
+  `HG_INVARIANT(h_last_cycle_span, clk_i, rst_ni, (!admitted_q[0] || in_span(last_cycle_q[0]
+                )) && (!admitted_q[1] || in_span(last_cycle_q[1])))
+
+  // the bypass holds the word last written, and the modify stage sees the
+  // word of the slot RAM
+  `HG_INVARIANT(
+      h_bypass_written, clk_i, rst_ni,
+      !u_slots.bypass_valid_q || slot_word[u_slots.bypass_stream_q] == u_slots.bypass_slot_q)
+  `HG_INVARIANT(h_modify_reads_word, clk_i, rst_ni,
+                !u_slots.modify_valid_q || u_slots.slot == slot_word[u_slots.modify_stream_q])
+
+  // enqueues in the modify stage and their answers
+  logic enqueue_legal;
+  logic watch_enqueue;
+  logic watch_answer_legal;
+
+  assign enqueue_legal = in_span(
+      modify_frame.target_cycle
+  ) && admitted_q[u_slots.modify_stream_q] && modify_frame.target_cycle ==
+      last_cycle_q[u_slots.modify_stream_q] && modify_frame.is_sync == answer_q[0];
+  assign watch_answer_legal = enq_rsp_valid && !watch_done_q && !watch_out_q
+                           && (enq_refused || watch_older || watch_newer || watch_answered);
+  assign watch_enqueue = u_slots.modify_valid_q && u_slots.modify_op_q == OP_ENQ && watching_q
+                      && !watch_done_q && !watch_out_q
+                      && u_slots.modify_stream_q == watch_stream_q && is_watched(
+      modify_frame
+  );
+
+  `HG_INVARIANT(h_enqueue_legal, clk_i, rst_ni,
+                !(u_slots.modify_valid_q && u_slots.modify_op_q == OP_ENQ) || enqueue_legal)
+  `HG_INVARIANT(h_watch_enqueue, clk_i, rst_ni, !answer_q[0] || watch_enqueue)
+  `HG_INVARIANT(h_watch_answer, clk_i, rst_ni, !answer_q[1] || watch_answer_legal)
+
+  // the request of the slot service in flight
+  logic request_single;
+  logic request_matches;
+
+  assign request_single = 32'(request_waits) + 32'(request_in_modify) + 32'(slot_rsp_valid) <= 1
+                       && u_slots.waiting_fill_q <= 3'd1
+                       && u_slots.waiting_write_q
+                          == u_slots.waiting_read_q + 2'(u_slots.waiting_fill_q)
+                       && request_in_flight
+                          == (service_state == SERVE_ENTRY_WAIT
+                              || service_state == SERVE_SCRUB_WAIT);
+  assign request_matches = (!request_waits
+                            || u_slots.waiting_q[u_slots.waiting_read_q] == service_request)
+                        && (!request_in_modify
+                            || (u_slots.modify_op_q == 2'(service_request.op)
+                                && u_slots.modify_stream_q == service_request.stream[0]
+                                && u_slots.modify_cycle_q == service_request.cycle));
+
+  `HG_INVARIANT(h_request_single, clk_i, rst_ni, request_single)
+  `HG_INVARIANT(h_request_matches, clk_i, rst_ni, request_matches)
+
+  // answers to an entry, and the frame the service holds
+  logic answer_legal;
+  logic frame_legal;
+
+  assign answer_legal = !slot_rsp.present || service_state == SERVE_SCRUB_WAIT
+                     || (slot_rsp.late ? $signed(
+      slot_rsp.target_cycle - service_target
+  ) < 0 : slot_rsp.target_cycle == service_target);
+  assign frame_legal = (service_state != SERVE_SEND
+                        || (u_service.frame_q.present && !u_service.frame_q.late
+                            && service_frame.target_cycle == service_target))
+                    && (service_state != SERVE_LATE
+                        || $signed(
+      service_frame.target_cycle - service_target
+  ) < 0);
+
+  `HG_INVARIANT(h_answer_legal, clk_i, rst_ni, !slot_rsp_valid || answer_legal)
+  `HG_INVARIANT(h_frame_legal, clk_i, rst_ni, frame_legal)
+
+  // the service against the entry record of the harness
+  logic serving_legal;
+
+  assign serving_legal = serving_q == pending
+                      && (!serving_q || (serving_target_q == service_target
+                                         && in_span(
+      service_target
+  ))) && service_state <= SERVE_SCRUB_DROP && u_service.takes_q <= 2'd2 &&
+      (service_state == SERVE_IDLE || u_service.stream_q[11:1] == '0);
+
+  `HG_INVARIANT(h_serving, clk_i, rst_ni, serving_legal)
+
+  // the watched frame in its slot, answered or held by the service
+  logic watch_answered_legal;
+
+  assign watch_answered_legal = watch_live && slot_rsp.handle == watch_handle_q
+                             && slot_rsp.target_cycle == watch_cycle_q
+                             && u_service.stream_q[0] == watch_stream_q;
+
+  `HG_INVARIANT(h_watch_flags, clk_i, rst_ni, watching_q ? in_span(watch_cycle_q
+                ) : !(watch_done_q || watch_out_q || answer_q != 2'b00))
+  `HG_INVARIANT(h_watch_place, clk_i, rst_ni,
+                !watch_live || answer_q[0] || watch_older || watch_newer || watch_answered)
+  `HG_INVARIANT(h_watch_answered, clk_i, rst_ni, !watch_answered || watch_answered_legal)
+  `HG_INVARIANT(h_watch_out, clk_i, rst_ni,
+                !watch_out_q || (watching_q && !watch_done_q && is_watched(service_frame
+                ) && service_state inside {SERVE_SEND, SERVE_LATE, SERVE_SCRUB_DROP}))
+
+  // An entry of the watched stream accepted while the frame is in its slot
+  // has a take left for every frame ahead of it, and every such frame is
+  // late or, for an entry of its own cycle, of the same cycle.
+  logic entry_for_watch_legal;
+  logic entry_reaches_watch;
+
+  assign entry_for_watch_legal = serving_q && watching_q
+                              && u_service.stream_q[0] == watch_stream_q
+                              && !(own_entry_q && later_entry_q)
+                              && (!own_entry_q || service_target == watch_cycle_q)
+                              && (!later_entry_q
+                                  || $signed(
+      service_target - watch_cycle_q
+  ) > 0);
+  assign entry_reaches_watch = service_state != SERVE_EMPTY
+                            && (!later_entry_q || service_state != SERVE_SEND)
+                            && (!answer_q[0] || takes_done == 2'd0)
+                            && (!watch_stored || 32'(takes_done) + 32'(!watch_older) <= 1)
+                            && (service_state != SERVE_LATE
+                                || $signed(
+      service_frame.target_cycle - watch_cycle_q
+  ) <= 0) && (service_state != SERVE_SEND || service_frame.target_cycle == watch_cycle_q);
+
+  `HG_INVARIANT(h_entry_for_watch, clk_i, rst_ni,
+                !(own_entry_q || later_entry_q) || entry_for_watch_legal)
+  `HG_INVARIANT(h_entry_reaches_watch, clk_i, rst_ni,
+                !((own_entry_q || later_entry_q) && watch_live) || entry_reaches_watch)
+`endif
+
+`ifdef FORMAL
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       cover (watch_fetched && !fetch.discard);
