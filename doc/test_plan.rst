@@ -4,12 +4,14 @@ Test plan
 Verification runs at three levels. A transaction-level reference model,
 written from the interface specification, predicts every egress frame and
 every counter of the top-level tests. The hardest units have testbenches of
-their own. SymbiYosys proves the guard arithmetic and the epoch state of the
-reconfiguration controller by k-induction. It checks the buffer's cell
-conservation, the cuckoo move rule, the guard on one dispatcher and the
-outcome of a frame in its slot to a bounded depth at small sizes, and these
-properties also run as assertions in simulation. All simulations run with
-Verilator, assertions on, from a random initial state and fixed seeds.
+their own. SymbiYosys proves by k-induction the guard arithmetic, the epoch
+state of the reconfiguration controller, the outcome of a frame in its slot
+and the guard time of every lower-class commit on one dispatcher. It checks
+the buffer's cell conservation, the cuckoo move rule and the resolution of an
+entry after the lower-class frames ahead of it to a bounded depth. The proofs
+run at small sizes, and their properties also run as assertions in
+simulation. All simulations run with Verilator, assertions on, from a random
+initial state and fixed seeds.
 
 Top-level tests
 ---------------
@@ -717,21 +719,32 @@ Unit testbenches and proofs
        committed while the schedule runs ends, with its wire time, the
        largest gap and the launch error, by the time of the next unresolved
        entry, and a sent TT frame resolves its entry at the entry time
-       (bounded, depth 28). The task ``invariants`` checks the dispatcher's
-       own invariants with schedule stops allowed (bounded, depth 20).
+       (k-induction, depth 10, with schedule stops allowed). The entry
+       resolved next lies at or after the end of every lower-class frame
+       committed while it was ahead (bounded, depth 28, and depth 32 in a
+       narrowed environment). This check has no induction, because an entry
+       held for more than about 2^31 ns behind a scrub discard that the
+       egress port does not take reaches the 32-bit compare with a wrapped
+       time, and the environment sets no bound on that wait. The task ``invariants`` checks the dispatcher's own
+       invariants with schedule stops allowed (bounded, depth 20).
    * - ``formal/dispatch/hg_slot_outcome.sby``
-     - Slot pipeline and slot service with two streams. A watched frame
-       leaves its slot only as sent by an entry of its admission cycle, as
-       ``TT_LATE`` for a later entry, or as ``SCRUBBED``, and an entry of a
-       later cycle that finds it does not end before it is discarded
-       (bounded, depth 16).
+     - Slot pipeline and slot service with two streams, and the egress port,
+       projection and counters free. A watched frame leaves its slot only as
+       sent by an entry of its admission cycle, as ``TT_LATE`` for a later
+       entry, or as ``SCRUBBED``, and an entry of a later cycle that finds it
+       does not end before it is discarded (k-induction, depth 6). The
+       harness ties the slot words, the request in flight and the service
+       state to the watched frame, and these invariants are proved with the
+       properties.
    * - ``formal/dispatch/hg_slots.sby``
      - Slot pipeline and slot service with two streams, one of them idle,
        targets below 4 and the egress port always ready. A watched frame is
        sent only by an entry of its own cycle, discarded only as ``TT_LATE``
        for an entry of a later cycle or as ``SCRUBBED``, and an entry of a
        later cycle does not end while the frame is still in its slot
-       (bounded, depth 18).
+       (bounded, depth 18). The harness knows the frame by its handle, which
+       repeats after 8,192 enqueues, so the check cannot be made unbounded
+       here. ``hg_slot_outcome.sby`` proves the same properties.
    * - ``formal/reconfig/hg_reconfig.sby``
      - Commit controller and epoch fan-out to two ports, with free commands,
        validations and bank writes, and synchronized time that advances by
