@@ -91,9 +91,9 @@ test-unit:
 # them side by side. sby exits non-zero on a failed assertion, an unreached
 # cover, an undecided induction or a time-out.
 # longest first, so make -j starts them first
-FORMAL_TASKS := overlap-narrow cuckoo-bmc buffer-bmc overlap-bmc overlap-invariants \
-	buffer-cover overlap-cover slots-bmc cuckoo-cover overlap-prove outcome-prove guard-prove guard-cover reconfig-prove \
-	reconfig-cover slots-cover outcome-cover
+FORMAL_TASKS := overlap-narrow buffer-bmc overlap-bmc overlap-invariants buffer-cover overlap-cover \
+	slots-bmc cuckoo-cover cuckoo-prove overlap-prove outcome-prove guard-prove guard-cover \
+	reconfig-prove reconfig-cover slots-cover outcome-cover
 FORMAL_SBY_buffer := formal/buffer/hg_buffer.sby
 FORMAL_SBY_cuckoo := formal/classifier/hg_cuckoo.sby
 FORMAL_SBY_reconfig := formal/reconfig/hg_reconfig.sby

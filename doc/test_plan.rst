@@ -5,9 +5,9 @@ Verification runs at three levels. A transaction-level reference model,
 written from the interface specification, predicts every egress frame and
 every counter of the top-level tests. The hardest units have testbenches of
 their own. SymbiYosys proves by k-induction the guard arithmetic, the epoch
-state of the reconfiguration controller, the outcome of a frame in its slot
-and the guard time of every lower-class commit on one dispatcher. It checks
-the buffer's cell conservation, the cuckoo move rule and the resolution of an
+state of the reconfiguration controller, the cuckoo move rule, the outcome of
+a frame in its slot and the guard time of every lower-class commit on one
+dispatcher. It checks the buffer's cell conservation and the resolution of an
 entry after the lower-class frames ahead of it to a bounded depth. The proofs
 run at small sizes, and their properties also run as assertions in
 simulation. All simulations run with Verilator, assertions on, from a random
@@ -707,7 +707,10 @@ Unit testbenches and proofs
      - Cell and reference-count conservation at two ports and 16 cells,
        including a pop and a splice on one list in adjacent cycles (bounded).
    * - ``formal/classifier``
-     - A cuckoo move never hides a present key, at 8 entries.
+     - A cuckoo move never hides a present key, at 8 entries, from any
+       consistent starting table (k-induction, depth 4). The harness ties
+       the insertion engine's path registers and reads to the table, and
+       these invariants are proved with the properties.
    * - ``formal/dispatch/hg_guard.sby``
      - The guard limit alone, with free projected starts and entry times
        within 2^30 ns. A lower-class frame committed under the limit ends,

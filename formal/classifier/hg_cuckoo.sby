@@ -1,24 +1,24 @@
 [tasks]
-bmc
+prove
 cover
 
 [options]
-# Bounded, 28 cycles from any consistent starting table: one insertion with
-# a four-move path takes 28 cycles when the read ports are free. An
-# unbounded proof would need the insertion engine's path registers tied to
-# the table by invariants, which were not written, and abc pdr was stopped
-# undecided after three minutes. The covers reach a present key moved by
-# another insertion and then looked up (step 12) and an insertion with a
+# Unbounded, by k-induction at depth 4 from any consistent starting table.
+# The harness keeps the table consistent apart from the old copy that a move
+# leaves behind, ties the path registers to the slots that the moves write,
+# and ties every read to the bucket it returns (the h_ invariants). They are
+# proved together with the properties. The covers reach a present key moved
+# by another insertion and then looked up (step 12) and an insertion with a
 # four-move path (step 24).
-bmc: mode bmc
-bmc: depth 28
-bmc: timeout 3600
+prove: mode prove
+prove: depth 4
+prove: timeout 3600
 cover: mode cover
 cover: depth 32
 cover: timeout 3600
 
 [engines]
-bmc: smtbmc bitwuzla
+prove: smtbmc bitwuzla
 cover: btor btormc
 
 [script]

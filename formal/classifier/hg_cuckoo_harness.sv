@@ -355,6 +355,247 @@ module hg_cuckoo_harness
     end
   end
 
+  // Induction invariants. The table stays consistent apart from the one
+  // copy that a move leaves behind, the path registers describe the slots
+  // that the moves will write, and every read returns the bucket as it is.
+  localparam int unsigned PATH_LEN = MAX_MOVES + 1;
+  localparam int unsigned SLOT_W = $clog2(ENTRIES);
+  localparam logic [3:0] ST_IDLE = 4'd0;
+  localparam logic [3:0] ST_HASH = 4'd1;
+  localparam logic [3:0] ST_CAND_WAIT = 4'd3;
+  localparam logic [3:0] ST_CAND_CHECK = 4'd4;
+  localparam logic [3:0] ST_WALK_READ = 4'd5;
+  localparam logic [3:0] ST_WALK_WAIT = 4'd6;
+  localparam logic [3:0] ST_WALK_CHECK = 4'd7;
+  localparam logic [3:0] ST_MOVE_READ = 4'd8;
+  localparam logic [3:0] ST_MOVE_WRITE = 4'd9;
+  localparam logic [3:0] ST_STREAM_WRITE = 4'd10;
+  localparam logic [3:0] ST_STREAM_WAIT = 4'd12;
+
+  function automatic small_entry_t narrow_entry(hg_cuckoo_entry_t entry);
+    return
+    '{
+        valid: entry.valid,
+        key: entry.key.mac[KEY_BITS-1:0],
+        stream: entry.stream[STREAM_BITS-1:0]
+    }
+    ;
+  endfunction
+
+  function automatic logic entry_fits(hg_cuckoo_entry_t entry);
+    return entry.key == widen_key(entry.key.mac[KEY_BITS-1:0]) &&
+        entry.stream == hg_stream_t'(entry.stream[STREAM_BITS-1:0]);
+  endfunction
+
+  // engine registers
+  logic             [         3:0]               state;
+  logic             [         2:0]               depth;
+  logic             [         2:0]               move;
+  hg_table_req_t                                 request;
+  logic             [ HG_WAYS-1:0][BUCKET_W-1:0] cand_bucket;
+  logic             [PATH_LEN-1:0]               path_way;
+  logic             [PATH_LEN-1:0][BUCKET_W-1:0] path_bucket;
+  logic             [PATH_LEN-1:0][  SLOT_W-1:0] path_slot;
+  hg_cuckoo_entry_t [PATH_LEN-1:0]               path_entry;
+  logic                                          walk_way;
+  logic             [BUCKET_W-1:0]               walk_bucket;
+
+  assign state       = u_insert.state_q;
+  assign depth       = u_insert.depth_q;
+  assign move        = u_insert.move_q;
+  assign request     = u_insert.req_q;
+  assign cand_bucket = u_insert.cand_bucket_q;
+  assign path_way    = u_insert.path_way_q;
+  assign path_bucket = u_insert.path_bucket_q;
+  assign path_slot   = u_insert.path_slot_q;
+  assign path_entry  = u_insert.path_entry_q;
+  assign walk_way    = u_insert.walk_way_q;
+  assign walk_bucket = u_insert.walk_bucket_q;
+
+  logic         walking;
+  logic         moving;
+  logic         request_fits;
+  small_entry_t request_entry;
+  small_entry_t walk_entry;
+
+  assign walking = state inside {ST_WALK_READ, ST_WALK_WAIT, ST_WALK_CHECK};
+  assign moving = state inside {ST_MOVE_READ, ST_MOVE_WRITE};
+  assign request_fits = request.mac == widen_key(
+      request.mac[KEY_BITS-1:0]
+  ).mac && request.vid == '0 && request.stream == hg_stream_t'(request.stream[STREAM_BITS-1:0]);
+  assign request_entry = '{
+          valid: 1'b1,
+          key: request.mac[KEY_BITS-1:0],
+          stream: request.stream[STREAM_BITS-1:0]
+      };
+  assign walk_entry = narrow_entry(u_insert.walk_entry_q);
+
+  // the slot of each path step, what it holds now and what the moves write
+  small_entry_t [PATH_LEN-1:0] path_small;
+  small_entry_t [PATH_LEN-1:0] path_held;
+  small_entry_t [PATH_LEN-1:0] path_expected;
+  logic         [PATH_LEN-1:0] path_used;
+  logic         [PATH_LEN-1:0] path_legal;
+  logic                        path_distinct;
+  logic                        walk_new_bucket;
+
+  always_comb begin
+    for (int step = 0; step < PATH_LEN; step++) begin
+      path_small[step] = narrow_entry(path_entry[step]);
+      path_held[step] = table_q[path_way[step]][path_bucket[step]][path_slot[step]];
+      path_used[step] = walking ? 3'(step) < depth : moving && 3'(step) <= depth;
+      path_expected[step] = '0;
+      if (walking) begin
+        path_expected[step] = 3'(step) + 3'd1 == depth ? walk_entry : path_small[(step+1)%PATH_LEN];
+      end else if (3'(step) > move) begin
+        path_expected[step] = path_small[step];
+      end else if (3'(step) < depth) begin
+        path_expected[step] = path_small[(step+1)%PATH_LEN];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int step = 0; step < PATH_LEN; step++) begin
+      path_legal[step] = !path_used[step] || ((path_expected[step].valid
+          ? path_held[step] == path_expected[step] : !path_held[step].valid)
+          && entry_fits(path_entry[step]) &&
+          path_bucket[step] == bucket_of(path_way[step], path_small[step].key) &&
+          (step == 0 ? path_small[0] == request_entry &&
+           path_bucket[0] == cand_bucket[path_way[0]] : path_small[step].valid));
+    end
+    path_distinct   = 1'b1;
+    walk_new_bucket = 1'b1;
+    for (int step = 0; step < PATH_LEN; step++) begin
+      for (int other = 0; other < step; other++) begin
+        if (path_used[step] && path_used[other] && path_way[step] == path_way[other]
+            && path_bucket[step] == path_bucket[other]) begin
+          path_distinct = 1'b0;
+        end
+      end
+      if (path_used[step] && path_way[step] == walk_way && path_bucket[step] == walk_bucket) begin
+        walk_new_bucket = 1'b0;
+      end
+    end
+  end
+
+  // every key in one of its own buckets and stored once, except the old
+  // copy in the slot that the next move overwrites
+  small_table_t masked_table;
+  logic         table_consistent;
+  logic         request_absent;
+
+  always_comb begin
+    masked_table = table_q;
+    if (moving && move < depth) begin
+      masked_table[path_way[move]][path_bucket[move]][path_slot[move]].valid = 1'b0;
+    end
+    table_consistent = 1'b1;
+    request_absent   = 1'b1;
+    for (int way = 0; way < HG_WAYS; way++) begin
+      for (int bucket = 0; bucket < BUCKETS; bucket++) begin
+        for (int entry = 0; entry < ENTRIES; entry++) begin
+          if (table_q[way][bucket][entry].valid) begin
+            if (bucket_of(1'(way), table_q[way][bucket][entry].key) != BUCKET_W'(bucket)) begin
+              table_consistent = 1'b0;
+            end
+            if (table_q[way][bucket][entry].key == request_entry.key) begin
+              request_absent = 1'b0;
+            end
+          end
+          for (int other_way = 0; other_way < HG_WAYS; other_way++) begin
+            for (int other_bucket = 0; other_bucket < BUCKETS; other_bucket++) begin
+              for (int other_entry = 0; other_entry < ENTRIES; other_entry++) begin
+                if ((way != other_way || bucket != other_bucket || entry != other_entry)
+                    && masked_table[way][bucket][entry].valid
+                    && masked_table[other_way][other_bucket][other_entry].valid
+                    && masked_table[way][bucket][entry].key
+                       == masked_table[other_way][other_bucket][other_entry].key) begin
+                  table_consistent = 1'b0;
+                end
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // the walk continues from the victim of the last step into its other bucket
+  logic path_bounds;
+  logic walk_step;
+
+  assign path_bounds = (!walking || (depth != '0 && depth <= 3'(MAX_MOVES)))
+                    && (!moving || (depth != '0 && depth <= 3'(MAX_MOVES) && move <= depth));
+  assign walk_step = walk_way == !path_way[depth-3'd1] && walk_bucket == bucket_of(
+      walk_way, walk_entry.key
+  ) && walk_entry.valid && entry_fits(
+      u_insert.walk_entry_q
+  ) && (state == ST_WALK_READ || walk_new_bucket);
+
+  `HG_INVARIANT(h_table_consistent, clk_i, rst_ni, table_consistent)
+  `HG_INVARIANT(h_path_legal, clk_i, rst_ni, path_legal == '1 && path_distinct && path_bounds)
+  `HG_INVARIANT(h_walk_step, clk_i, rst_ni, !walking || walk_step)
+  `HG_INVARIANT(h_insert_absent, clk_i, rst_ni,
+                !(walking || moving) || (request_absent && request.op == HG_TBL_INSERT))
+
+  // requests as the engine accepts them, and reads that return the bucket as it is
+  logic request_legal;
+  logic candidates_legal;
+  logic reads_legal;
+
+  assign request_legal = request_fits && (state > ST_MOVE_WRITE
+      ? request.op == (state == ST_STREAM_WRITE ? HG_TBL_STREAM_WRITE : HG_TBL_STREAM_READ)
+      : request.op inside {HG_TBL_INSERT, HG_TBL_DELETE, HG_TBL_LOOKUP});
+  assign candidates_legal = cand_bucket[0] == bucket_of(
+      1'b0, request_entry.key
+  ) && cand_bucket[1] == bucket_of(
+      1'b1, request_entry.key
+  );
+  assign reads_legal = (state != ST_CAND_WAIT || (read_q[0] == table_q[0][cand_bucket[0]]
+                                                  && read_q[1] == table_q[1][cand_bucket[1]]))
+                    && (state != ST_CAND_CHECK
+                        || (u_insert.bucket_q[0] == widen(
+      table_q[0][cand_bucket[0]]
+  ) && u_insert.bucket_q[1] == widen(
+      table_q[1][cand_bucket[1]]
+  ))) && (state != ST_WALK_WAIT || read_q[walk_way] == table_q[walk_way][walk_bucket]) &&
+      (state != ST_WALK_CHECK || u_insert.bucket_q[walk_way] == widen(
+      table_q[walk_way][walk_bucket]
+  )) && (state != ST_MOVE_WRITE ||
+         read_q[path_way[move]] == table_q[path_way[move]][path_bucket[move]]);
+
+  `HG_INVARIANT(h_state_legal, clk_i, rst_ni, state <= ST_STREAM_WAIT)
+  `HG_INVARIANT(h_request_legal, clk_i, rst_ni, state == ST_IDLE || request_legal)
+  `HG_INVARIANT(h_candidates, clk_i, rst_ni,
+                state inside {ST_IDLE, ST_HASH} || state > ST_MOVE_WRITE || candidates_legal)
+  `HG_INVARIANT(h_reads_legal, clk_i, rst_ni, reads_legal)
+
+  // the command record of the harness, and the table until the command writes
+  logic command_legal;
+  logic table_held;
+  logic insert_done;
+  logic insert_stored;
+
+  assign command_legal = command_op_q == request.op
+                      && command_stream_q == request.stream[STREAM_BITS-1:0]
+                      && command_watched_q == (request_entry.key == watch_key_q)
+                      && (!command_watched_q || (command_op_q == HG_TBL_DELETE ? !watch_present_q
+                          : !command_present_q || watch_present_q));
+  assign table_held = (state != ST_IDLE && !moving)
+                      || (table_rsp_valid_o && table_rsp.status != HG_TBL_OK);
+  assign insert_done = table_rsp_valid_o && command_op_q == HG_TBL_INSERT
+                    && table_rsp.status == HG_TBL_OK;
+  assign insert_stored = holds(
+      table_q, request_entry.key, command_stream_q
+  ) && table_rsp.stream == hg_stream_t'(command_stream_q);
+
+  `HG_INVARIANT(h_command_legal, clk_i, rst_ni,
+                (state == ST_IDLE && !table_rsp_valid_o) || command_legal)
+  `HG_INVARIANT(h_table_kept, clk_i, rst_ni, !table_held || unchanged)
+  `HG_INVARIANT(h_response_idle, clk_i, rst_ni, !table_rsp_valid_o || state == ST_IDLE)
+  `HG_INVARIANT(h_insert_stored, clk_i, rst_ni, !insert_done || insert_stored)
+
   // the whole scenario: a present key moved, then looked up and found
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
