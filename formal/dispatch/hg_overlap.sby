@@ -61,11 +61,12 @@ invariants: read_slang -D FORMAL -I rtl/include --top hg_overlap_harness hg_pkg.
 cover: read_slang -D FORMAL -I rtl/include -G ALLOW_STOP=0 -G NARROW=1 -G ZERO_TIME=1 --top hg_overlap_harness hg_pkg.sv hg_ram_1r1w.sv hg_dispatch_table.sv hg_table_walker.sv hg_slot_service.sv hg_guard_limit.sv hg_wire_projection.sv hg_lower_select.sv hg_dispatch.sv hg_overlap_harness.sv
 prep -top hg_overlap_harness
 # the dispatcher's own invariants are left to the invariants task, which
-# makes the deeper runs about ten times faster
+# makes the deeper runs about ten times faster, and the induction invariant
+# to the prove task
 prove: chformal -assert -remove n:u_dut.* n:p_entry_after_lower
-bmc: chformal -assert -remove n:u_dut.*
-narrow: chformal -assert -remove n:u_dut.*
-cover: chformal -assert -remove n:u_dut.*
+bmc: chformal -assert -remove n:u_dut.* n:h_*
+narrow: chformal -assert -remove n:u_dut.* n:h_*
+cover: chformal -assert -remove n:u_dut.* n:h_*
 
 [files]
 rtl/include/hg_assert.svh rtl/include/hg_assert.svh
