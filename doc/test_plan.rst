@@ -728,8 +728,9 @@ Unit testbenches and proofs
        narrowed environment). This check has no induction, because an entry
        held for more than about 2^31 ns behind a scrub discard that the
        egress port does not take reaches the 32-bit compare with a wrapped
-       time, and the environment sets no bound on that wait. The task ``invariants`` checks the dispatcher's own
-       invariants with schedule stops allowed (bounded, depth 20).
+       time, and the environment sets no bound on that wait. The task
+       ``invariants`` checks the dispatcher's own invariants with schedule
+       stops allowed (bounded, depth 20).
    * - ``formal/dispatch/hg_slot_outcome.sby``
      - Slot pipeline and slot service with two streams, and the egress port,
        projection and counters free. A watched frame leaves its slot only as
