@@ -730,7 +730,9 @@ Unit testbenches and proofs
        egress port does not take reaches the 32-bit compare with a wrapped
        time, and the environment sets no bound on that wait. The task
        ``invariants`` checks the dispatcher's own invariants with schedule
-       stops allowed (bounded, depth 20).
+       stops allowed (bounded, depth 20). They have no induction either,
+       because with the egress port always ready and sync frames at the
+       heads the wire projection can run ahead of time without bound.
    * - ``formal/dispatch/hg_slot_outcome.sby``
      - Slot pipeline and slot service with two streams, and the egress port,
        projection and counters free. A watched frame leaves its slot only as

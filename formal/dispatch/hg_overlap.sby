@@ -20,15 +20,24 @@ cover
 # wider environment. The cover reaches that scenario at step 31.
 #
 # p_entry_after_lower has no induction here, because this environment can
-# break it after about 2^30 cycles. Neither the slot answer nor the egress port's
-# acceptance has a bound, and an entry may wait for the egress port however
-# late. While a scrub discard waits, the walker keeps offering its due entry
-# and evaluates it again in every cycle. Once the entry is more than a cycle
-# behind, its result and the guard time move later by the cycle length at
-# every cycle start, and after about 2^31 ns the entry time that is handed
-# over lies before the tracked frame end in the signed 32-bit compare. A
-# cursor held back by 2^31 cycles is likewise read as far ahead. An induction
-# would need a bound on these waits, which the specification does not give.
+# break it after about 2^30 cycles. Neither the slot answer nor the egress
+# port's acceptance has a bound, and an entry may wait for the egress port
+# however late. While a scrub discard waits, the walker keeps offering its
+# due entry and evaluates it again in every cycle. Once the entry is more
+# than a cycle behind, its result and the guard time move later by the cycle
+# length at every cycle start, and after about 2^31 ns the entry time that
+# is handed over lies before the tracked frame end in the signed 32-bit
+# compare. A cursor held back by 2^31 cycles is likewise read as far ahead.
+# An induction would need a bound on these waits, which the specification
+# does not give.
+#
+# The invariants task stays bounded too. An induction at depth 10 fails at
+# a_start_ahead from a state in which the projected end of the wire lies
+# about 2^31 ns ahead of time. With the egress port always ready and a sync
+# frame at every head, each launch-tagged commit lets the cap of the
+# projection follow its own start, so the projection can gain the wire time
+# less the commit spacing at every commit, and nothing in the harness bounds
+# that gain.
 prove: mode prove
 prove: depth 10
 prove: timeout 3600
