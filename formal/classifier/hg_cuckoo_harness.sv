@@ -430,7 +430,7 @@ module hg_cuckoo_harness
       };
   assign walk_entry = narrow_entry(u_insert.walk_entry_q);
 
-  // the slot of each path step, what it holds now and what the moves write
+  // path slots, held and expected
   small_entry_t [PATH_LEN-1:0] path_small;
   small_entry_t [PATH_LEN-1:0] path_held;
   small_entry_t [PATH_LEN-1:0] path_expected;
@@ -521,7 +521,7 @@ module hg_cuckoo_harness
     end
   end
 
-  // the walk continues from the victim of the last step into its other bucket
+  // walk step
   logic path_bounds;
   logic walk_step;
 
@@ -539,7 +539,7 @@ module hg_cuckoo_harness
   `HG_INVARIANT(h_insert_absent, clk_i, rst_ni,
                 !(walking || moving) || (request_absent && request.op == HG_TBL_INSERT))
 
-  // requests as the engine accepts them, and reads that return the bucket as it is
+  // requests and reads
   logic request_legal;
   logic candidates_legal;
   logic reads_legal;
@@ -571,7 +571,7 @@ module hg_cuckoo_harness
                 state inside {ST_IDLE, ST_HASH} || state > ST_MOVE_WRITE || candidates_legal)
   `HG_INVARIANT(h_reads_legal, clk_i, rst_ni, reads_legal)
 
-  // the command record of the harness, and the table until the command writes
+  // command record and kept table
   logic command_legal;
   logic table_held;
   logic insert_done;

@@ -312,8 +312,7 @@ module hg_overlap_harness
   `HG_INVARIANT(p_send_resolves, clk_i, rst_ni,
                 !tt_send || (u_dut.resolve && fetch.launch_cont_ns[31:0] == u_dut.pending_time))
 
-  // the launch time of the entry being served is the entry time that the
-  // guard reads
+  // launch time of the served entry
   `HG_INVARIANT(h_pending_launch, clk_i, rst_ni,
                 !u_dut.pending || u_dut.g_tt.u_service.launch_cont_ns_q[31:0] == u_dut.pending_time)
 

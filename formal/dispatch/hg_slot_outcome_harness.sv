@@ -323,12 +323,12 @@ module hg_slot_outcome_harness
     return frame.is_sync && frame.handle == watch_handle_q && frame.target_cycle == watch_cycle_q;
   endfunction
 
-  // the one request of the slot service, waiting, in the modify stage or answered
+  // slot request in flight
   assign request_waits = u_slots.waiting_fill_q != '0;
   assign request_in_modify = u_slots.modify_valid_q && u_slots.modify_op_q != OP_ENQ;
   assign request_in_flight = request_waits || request_in_modify || slot_rsp_valid;
 
-  // where the watched frame is while it is in its slot
+  // place of the watched frame
   assign watch_live = watching_q && !watch_done_q && !watch_out_q
                    && !(answer_q[1] && u_slots.enq_refused_q);
   assign watch_older = slot_word[watch_stream_q].frames != 2'd0 && is_watched(
@@ -340,7 +340,7 @@ module hg_slot_outcome_harness
   assign watch_stored = watch_live && !answer_q[0] && (watch_older || watch_newer);
   assign watch_answered = slot_rsp_valid && slot_rsp.present && slot_rsp.is_sync;
 
-  // takes of the entry in service that have reached the slot word
+  // takes already applied to the slot
   assign takes_done = u_service.takes_q
                     - 2'(service_state == SERVE_ENTRY_WAIT && (request_waits || request_in_modify));
 
@@ -386,15 +386,14 @@ module hg_slot_outcome_harness
   `HG_INVARIANT(h_last_cycle_span, clk_i, rst_ni, (!admitted_q[0] || in_span(last_cycle_q[0]
                 )) && (!admitted_q[1] || in_span(last_cycle_q[1])))
 
-  // the bypass holds the word last written, and the modify stage sees the
-  // word of the slot RAM
+  // bypass and modify stage
   `HG_INVARIANT(
       h_bypass_written, clk_i, rst_ni,
       !u_slots.bypass_valid_q || slot_word[u_slots.bypass_stream_q] == u_slots.bypass_slot_q)
   `HG_INVARIANT(h_modify_reads_word, clk_i, rst_ni,
                 !u_slots.modify_valid_q || u_slots.slot == slot_word[u_slots.modify_stream_q])
 
-  // enqueues in the modify stage and their answers
+  // enqueues and their answers
   logic enqueue_legal;
   logic watch_enqueue;
   logic watch_answer_legal;
@@ -416,7 +415,7 @@ module hg_slot_outcome_harness
   `HG_INVARIANT(h_watch_enqueue, clk_i, rst_ni, !answer_q[0] || watch_enqueue)
   `HG_INVARIANT(h_watch_answer, clk_i, rst_ni, !answer_q[1] || watch_answer_legal)
 
-  // the request of the slot service in flight
+  // request in flight
   logic request_single;
   logic request_matches;
 
@@ -437,7 +436,7 @@ module hg_slot_outcome_harness
   `HG_INVARIANT(h_request_single, clk_i, rst_ni, request_single)
   `HG_INVARIANT(h_request_matches, clk_i, rst_ni, request_matches)
 
-  // answers to an entry, and the frame the service holds
+  // answers and the held frame
   logic answer_legal;
   logic frame_legal;
 
@@ -456,7 +455,7 @@ module hg_slot_outcome_harness
   `HG_INVARIANT(h_answer_legal, clk_i, rst_ni, !slot_rsp_valid || answer_legal)
   `HG_INVARIANT(h_frame_legal, clk_i, rst_ni, frame_legal)
 
-  // the service against the entry record of the harness
+  // service against the entry record
   logic serving_legal;
 
   assign serving_legal = serving_q == pending
@@ -468,7 +467,7 @@ module hg_slot_outcome_harness
 
   `HG_INVARIANT(h_serving, clk_i, rst_ni, serving_legal)
 
-  // the watched frame in its slot, answered or held by the service
+  // watched frame
   logic watch_answered_legal;
 
   assign watch_answered_legal = watch_live && slot_rsp.handle == watch_handle_q
