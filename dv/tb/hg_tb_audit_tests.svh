@@ -284,11 +284,8 @@ class hg_audit_tests;
     dispatch.setup(50000);
     tests.add_port_streams();
 
-    // the guards of port 2's entries can hold back the BE0 load of port 0 past its shared
-    // threshold. Port 3 has one source, and the guard of its empty table before the four
-    // cycle starts that the schedule runs through holds back too little.
+    // the guards of port 2's entries can hold back the BE0 load of port 0
     env.model.buffer_may_drop = 1'b1;
-    env.model.buffer_drop_pairs[16*0+0] = 1'b1;
     dispatch.sched.add_tt_stream(0, 401, 9'h004, 300, 1000, 6000, dispatch.tt_mac(401));
     dispatch.sched.add_tt_stream(0, 402, 9'h004, 300, 1000, 6500, dispatch.tt_mac(402));
     dispatch.sched.add_tt_stream(0, 403, 9'h004, 300, 1000, 7000, dispatch.tt_mac(403));

@@ -161,6 +161,8 @@ class hg_api;
 
   task set_share(int port, int class_code, int unsigned reserved, int unsigned threshold);
     bus.write(reg_share(port, class_code), {2'b00, threshold[13:0], 2'b00, reserved[13:0]});
+    model.share_reserved[port][class_code]  = reserved[13:0];
+    model.share_threshold[port][class_code] = threshold[13:0];
   endtask
 
   task read_counter(int block, int row, output hg_counter_t counter);

@@ -32,6 +32,13 @@ class hg_expect;
   // copies discarded at egress under a counted kind (late, scrubbed, gap drop)
   bit        [ 8:0] egress_dropped;
 
+  // buffer admission
+  int               class_code          = -1;
+  bit               buffer_judged;
+  bit               buffer_checked;
+  realtime          left_start          [AllPorts];
+  realtime          left_end            [AllPorts];
+
   function bit droppable();
     return (allowed & ~16'(1 << ReasonForwarded)) != 0;
   endfunction
@@ -48,7 +55,28 @@ class hg_expect;
   function int cells();
     return (length + 63) / 64;
   endfunction
+
+  function void leave(int port, hg_frame copy, bit copy_aborted);
+    if (copy_aborted) aborted[port] = 1'b1;
+    else delivered[port] = 1'b1;
+    left_start[port] = copy.start_time;
+    left_end[port]   = $realtime;
+  endfunction
 endclass
+
+// a change of the cells charged to one ingress port and class
+typedef struct {
+  realtime at;
+  int      pair;
+  int      cells;
+} hg_charge_t;
+
+// cells that a frame charges to its port and class until a release that may still be ahead
+typedef struct {
+  realtime free_at;
+  bit      released;
+  int      cells;
+} hg_held_t;
 
 class hg_model;
   // configuration mirror
@@ -74,6 +102,15 @@ class hg_model;
 
   // test controls
   bit                    buffer_may_drop;
+
+  // Timing of the buffer charge. Admission decides within 512 ns of a frame's end, the bound
+  // that the TT interval allows for it. An egress port takes a frame at most 370.4 ns ahead of
+  // its start (248 byte times of backlog, the largest gap and the fetch latency), so no copy
+  // frees its cells earlier than 400 ns ahead of its start. The release after the terminate
+  // character is not specified and is given 200 ns.
+  realtime               admission_bound                                      = 512000.0;
+  realtime               egress_lead                                          = 400000.0;
+  realtime               release_latency                                      = 200000.0;
   bit                    abort_allowed;
   bit                    reset_drop_allowed;
   bit                    underrun_allowed;
@@ -83,9 +120,24 @@ class hg_model;
   bit                    discard_allowed;
   bit             [ 8:0] discard_ports                                        = 9'h1ff;
 
-  // ingress port and class pairs (16 p + class) whose frames buffer admission may refuse while
-  // buffer_may_drop is set, every pair while it is empty
-  bit                    buffer_drop_pairs[int];
+  // SHARE of every ingress port and class
+  int unsigned           share_reserved       [AllPorts]          [       9];
+  int unsigned           share_threshold      [AllPorts]          [       9];
+
+  // admission judgements since the last reset
+  int unsigned           buffer_judged;
+  int unsigned           buffer_must_accept;
+  int unsigned           buffer_must_refuse;
+  int unsigned           buffer_either;
+  int unsigned           buffer_either_refused;
+
+  // occupancy at the high and low bound, filled by finish()
+  localparam int         HighBound                                            = 0;
+  localparam int         LowBound                                             = 1;
+  realtime               pool_times           [       2]          [       $];
+  int                    pool_use             [       2]          [       $];
+  int                    pair_changes         [       2]          [      90]          [$];
+  int                    pair_use             [       2]          [      90]          [$];
 
   // frames that may see either record of one stream: those starting up to either_until
   int                    either_stream                                        = -1;
@@ -122,6 +174,7 @@ class hg_model;
 
   function new();
     foreach (default_vid[p]) default_vid[p] = 1;
+    reset_shares();
     for (int bank = 0; bank < 2; bank++) begin
       foreach (be_burst[bank][p]) be_burst[bank][p] = 16384;
     end
@@ -155,7 +208,15 @@ class hg_model;
     end
     foreach (default_vid[p]) default_vid[p] = 1;
     active_bank = 0;
+    reset_shares();
     reset_state();
+  endfunction
+
+  function void reset_shares();
+    foreach (share_reserved[p, c]) begin
+      share_reserved[p][c]  = 4;
+      share_threshold[p][c] = 512;
+    end
   endfunction
 
   function real ns_at(realtime t);
@@ -325,6 +386,7 @@ class hg_model;
       outcome.allowed = 16'(1 << ReasonStreamInvalid) | frame.allow_extra;
       return;
     end
+    outcome.class_code = int'(record.class_code);
 
     if (record.class_code == ClassTt && tt != null) begin
       tt.admit(outcome, record, data, outer_tag, ingress, end_ns);
@@ -365,7 +427,7 @@ class hg_model;
       bucket[ingress] -= real'(data.size());
     end
 
-    if (buffer_may_refuse(ingress, record.class_code)) outcome.allowed |= 16'(1 << ReasonBuffer);
+    judge_buffer(outcome);
     outcome.abort_allowed = abort_allowed || reset_drop_allowed || underrun_allowed;
     outcome.underrun_allowed = underrun_allowed;
     outcome.reset_drop_allowed = reset_drop_allowed;
@@ -381,9 +443,11 @@ class hg_model;
     end
   endfunction
 
-  function bit buffer_may_refuse(int ingress, int class_code);
-    if (!buffer_may_drop) return 1'b0;
-    return buffer_drop_pairs.size() == 0 || buffer_drop_pairs.exists(16 * ingress + class_code);
+  // while refusals are possible, a frame may end as BUFFER here and is judged in finish()
+  function void judge_buffer(hg_expect outcome);
+    if (!buffer_may_drop) return;
+    outcome.buffer_judged = 1'b1;
+    outcome.allowed |= 16'(1 << ReasonBuffer);
   endfunction
 
   // the word that carries an error end may hold bytes that are not the frame's own,
@@ -445,8 +509,7 @@ class hg_model;
     for (int i = 0; i < best_index; i++) void'(lists[best_key].pop_front());
     begin
       hg_expect outcome = lists[best_key].pop_front();
-      if (aborted) outcome.aborted[port] = 1'b1;
-      else outcome.delivered[port] = 1'b1;
+      outcome.leave(port, frame, aborted);
       if (record_departures) begin
         departures[port].push_back(outcome);
         departure_starts[port].push_back(frame.start_time);
@@ -544,7 +607,255 @@ class hg_model;
           );
       end
     end
+    judge_admissions();
     if (tt != null) tt.finish();
+  endfunction
+
+  function int pair_of(int port, int class_code);
+    return 10 * port + class_code + 1;
+  endfunction
+
+  // reserved share of a pair; a frame without a class counts wholly against the pool
+  function int pair_reserved(int pair);
+    if (pair % 10 == 0) return 0;
+    return int'(share_reserved[pair/10][pair%10-1]);
+  endfunction
+
+  // earliest time at which cell k of a frame can be charged, once its first byte is in
+  function realtime cell_time(hg_expect outcome, int k);
+    if (outcome.ingress == HostPort) return outcome.frame.start_time + real'(8 * k) * core_period;
+    return outcome.frame.start_time + real'(8 + 64 * k) * 800.0 - 6400.0;
+  endfunction
+
+  // Earliest and latest release of a frame's cells. A frame dropped at admission returns them
+  // there. An admitted frame returns them when its last copy has left, and a copy that never
+  // showed at egress may have gone at admission or never.
+  function void release_window(hg_expect outcome, output realtime early, output realtime late,
+                               output bit released);
+    realtime decided = outcome.queued_at + admission_bound;
+    released = 1'b1;
+    if (outcome.final_reason != ReasonForwarded) begin
+      early = decided;
+      late  = decided;
+      return;
+    end
+    early = outcome.queued_at;
+    late  = decided;
+    for (int port = 0; port < AllPorts; port++) begin
+      if (!outcome.mask[port]) continue;
+      if (outcome.delivered[port] || outcome.aborted[port]) begin
+        if (outcome.left_start[port] - egress_lead > early) early = outcome.left_start[port] - egress_lead;
+        if (outcome.left_end[port] + release_latency > late) late = outcome.left_end[port] + release_latency;
+      end else released = 1'b0;
+    end
+  endfunction
+
+  // shared pool use after every change, the sum over pairs of the cells beyond their reserved
+  // share, and for every pair its use and the changes at which it moved
+  function void sweep(int bound, hg_charge_t changes[$]);
+    int charged[90];
+    int total = 0;
+    foreach (charged[pair]) charged[pair] = 0;
+    pool_times[bound].delete();
+    pool_use[bound].delete();
+    for (int pair = 0; pair < 90; pair++) begin
+      pair_changes[bound][pair].delete();
+      pair_use[bound][pair].delete();
+    end
+    changes.sort(change) with (change.at);
+    foreach (changes[i]) begin
+      int pair = changes[i].pair;
+      int reserved = pair_reserved(pair);
+      int beyond = charged[pair] > reserved ? charged[pair] - reserved : 0;
+      charged[pair] += changes[i].cells;
+      total += (charged[pair] > reserved ? charged[pair] - reserved : 0) - beyond;
+      pool_times[bound].push_back(changes[i].at);
+      pool_use[bound].push_back(total);
+      pair_changes[bound][pair].push_back(i);
+      pair_use[bound][pair].push_back(charged[pair]);
+    end
+  endfunction
+
+  // index of the last change at or before t, or -1
+  function int change_at(int bound, realtime t);
+    int low = 0;
+    int high = pool_times[bound].size() - 1;
+    int found = -1;
+    while (low <= high) begin
+      int middle = (low + high) / 2;
+      if (pool_times[bound][middle] <= t) begin
+        found = middle;
+        low = middle + 1;
+      end else high = middle - 1;
+    end
+    return found;
+  endfunction
+
+  // pool use of every pair but one after change i
+  function int others_after(int bound, int pair, int i);
+    int low = 0;
+    int high = pair_changes[bound][pair].size() - 1;
+    int own = 0;
+    int reserved = pair_reserved(pair);
+    if (i < 0) return 0;
+    while (low <= high) begin
+      int middle = (low + high) / 2;
+      if (pair_changes[bound][pair][middle] <= i) begin
+        own = pair_use[bound][pair][middle];
+        low = middle + 1;
+      end else high = middle - 1;
+    end
+    return pool_use[bound][i] - (own > reserved ? own - reserved : 0);
+  endfunction
+
+  // highest or lowest pool use of every pair but one from one time to another
+  function int pool_extreme(int bound, bit highest, int pair, realtime from, realtime to);
+    int i = change_at(bound, from);
+    int extreme = others_after(bound, pair, i);
+    i++;
+    while (i < pool_times[bound].size() && pool_times[bound][i] <= to) begin
+      int others = others_after(bound, pair, i);
+      if (highest ? others > extreme : others < extreme) extreme = others;
+      i++;
+    end
+    return extreme;
+  endfunction
+
+  // Judge every frame that buffer admission may refuse against the occupancy that the model can
+  // know. The high bound charges a frame's cells as its bytes arrive and holds them until the
+  // latest release, the low bound charges them at the latest admission and holds them until the
+  // earliest release. A frame must be accepted when every cell finds room at the high bound, and
+  // must be refused when its last cell finds none at the low bound. Frames of one ingress port
+  // are stored in their order of arrival, so the earlier frames of the own port count as charged
+  // before any cell of the judged one.
+  function void judge_admissions();
+    hg_expect settled[$];
+    hg_charge_t high_changes[$];
+    hg_charge_t low_changes[$];
+    int reserved_total = 0;
+    int pool_most;
+    int pool_least;
+    bit pending = 1'b0;
+
+    foreach (expects[i]) begin
+      hg_expect outcome = resolve(expects[i]);
+      outcome.final_reason = expects[i].final_reason;
+      settled.push_back(outcome);
+      if (outcome.buffer_judged && !outcome.buffer_checked) pending = 1'b1;
+    end
+    if (!pending) return;
+    foreach (share_reserved[p, c]) reserved_total += int'(share_reserved[p][c]);
+    pool_most  = BufferCells - reserved_total;
+    pool_least = pool_most - lost_cells();
+
+    // both bounds over time
+    foreach (settled[i]) begin
+      hg_expect outcome = settled[i];
+      int pair = pair_of(outcome.ingress, outcome.class_code);
+      int cells = outcome.cells();
+      realtime early;
+      realtime late;
+      bit released;
+      if (outcome.final_reason == ReasonRxDropped || cells == 0) continue;
+      release_window(outcome, early, late, released);
+      for (int k = 0; k < cells; k++)
+      high_changes.push_back(hg_charge_t'{cell_time(outcome, k), pair, 1});
+      if (released) high_changes.push_back(hg_charge_t'{late, pair, -cells});
+      if (outcome.final_reason == ReasonForwarded && early > outcome.queued_at + admission_bound) begin
+        low_changes.push_back(hg_charge_t'{outcome.queued_at + admission_bound, pair, cells});
+        low_changes.push_back(hg_charge_t'{early, pair, -cells});
+      end
+    end
+    sweep(HighBound, high_changes);
+    sweep(LowBound, low_changes);
+
+    // each ingress port in arrival order
+    for (int port = 0; port < AllPorts; port++) begin
+      hg_held_t held_high[10][$];
+      hg_held_t held_low[10][$];
+      foreach (settled[i]) begin
+        hg_expect outcome = settled[i];
+        int cells = outcome.cells();
+        int slot = outcome.class_code + 1;
+        realtime decided = outcome.queued_at + admission_bound;
+        realtime early;
+        realtime late;
+        bit released;
+        if (outcome.ingress != port || outcome.final_reason == ReasonRxDropped || cells == 0) continue;
+        for (int s = 0; s < 10; s++) begin
+          for (int j = held_high[s].size() - 1; j >= 0; j--)
+          if (held_high[s][j].released && held_high[s][j].free_at <= outcome.frame.start_time)
+            held_high[s].delete(j);
+          for (int j = held_low[s].size() - 1; j >= 0; j--)
+          if (held_low[s][j].free_at <= decided) held_low[s].delete(j);
+        end
+
+        if (outcome.buffer_judged && !outcome.buffer_checked && slot > 0) begin
+          int pair = pair_of(port, outcome.class_code);
+          int reserved = int'(share_reserved[port][outcome.class_code]);
+          int threshold = int'(share_threshold[port][outcome.class_code]);
+          int own_most = cells - 1;
+          int own_least = cells - 1;
+          int others_most;
+          int others_least;
+          bit must_accept;
+          bit must_refuse;
+          foreach (held_high[slot][j]) own_most += held_high[slot][j].cells;
+          foreach (held_high[0][j]) own_most += held_high[0][j].cells;
+          foreach (held_low[slot][j]) own_least += held_low[slot][j].cells;
+          others_most = pool_extreme(HighBound, 1'b1, pair, outcome.frame.start_time, decided);
+          others_least = pool_extreme(LowBound, 1'b0, pair, cell_time(outcome, cells - 1), decided);
+          must_accept = own_most < reserved || (own_most - reserved < threshold
+              && others_most + (own_most > reserved ? own_most - reserved : 0) < pool_least);
+          must_refuse = own_least >= reserved && (own_least - reserved >= threshold
+              || others_least + own_least - reserved >= pool_most);
+          expects[i].buffer_checked = 1'b1;
+          outcome.buffer_checked = 1'b1;
+          buffer_judged++;
+          if (must_accept && must_refuse)
+            tb_error($sformatf("%s: buffer bounds crossed, %0d cells held at least, %0d at most",
+                               outcome.frame.describe(), own_least, own_most));
+          if (must_accept) buffer_must_accept++;
+          else if (must_refuse) buffer_must_refuse++;
+          else begin
+            buffer_either++;
+            if (outcome.final_reason == ReasonBuffer) buffer_either_refused++;
+          end
+          if (must_accept && outcome.final_reason == ReasonBuffer)
+            tb_error($sformatf(
+                     "%s refused by buffer admission, but port %0d class %0d held at most %0d cells before its last (reserved %0d, threshold %0d) and other pairs at most %0d of the shared pool of %0d",
+                     outcome.frame.describe(),
+                     port,
+                     outcome.class_code,
+                     own_most,
+                     reserved,
+                     threshold,
+                     others_most,
+                     pool_least
+                     ));
+          if (must_refuse && outcome.final_reason == ReasonForwarded)
+            tb_error($sformatf(
+                     "%s forwarded, but port %0d class %0d held at least %0d cells before its last (reserved %0d, threshold %0d) and other pairs at least %0d of the shared pool of %0d",
+                     outcome.frame.describe(),
+                     port,
+                     outcome.class_code,
+                     own_least,
+                     reserved,
+                     threshold,
+                     others_least,
+                     pool_most
+                     ));
+        end
+
+        release_window(outcome, early, late, released);
+        held_high[slot].push_back(hg_held_t'{late, released, cells});
+        if (outcome.final_reason == ReasonForwarded && early > decided)
+          held_low[slot].push_back(hg_held_t'{early, 1'b1, cells});
+      end
+    end
+    $display("BUFFER judged %0d: %0d must be accepted, %0d must be refused, %0d either way (%0d of them refused)",
+             buffer_judged, buffer_must_accept, buffer_must_refuse, buffer_either,
+             buffer_either_refused);
   endfunction
 
   // the outcome of the record that the frame saw, judged by where its copies went

@@ -296,9 +296,8 @@ class hg_reconfig_tests;
     end
 
     // every egress port has entries in some schedule, whose guards and TT frames can hold back
-    // the BE0 load of its source past the shared threshold; the TT frames are too few for it
+    // the BE0 load of its source
     env.model.buffer_may_drop = 1'b1;
-    for (int port = 0; port < MacPorts; port++) env.model.buffer_drop_pairs[16*port+0] = 1'b1;
 
     // maintenance in bank 0 to start with
     api.load(0, schedules[0], union_streams);
@@ -478,12 +477,8 @@ class hg_reconfig_tests;
     end
 
     // the guards of an egress port's entries, or of its empty table before each cycle start,
-    // can hold back the BE0 load of its source past the shared threshold. Port 1 is the
-    // exception, because the 1,500-byte frame of 726 that it sends every cycle makes up for
-    // the guard of port 2 before the next cycle start.
+    // can hold back the BE0 load of its source
     env.model.buffer_may_drop = 1'b1;
-    for (int port = 0; port < MacPorts; port++)
-      if (port != 1) env.model.buffer_drop_pairs[16*port+0] = 1'b1;
     api.load(0, schedules[0], union_streams);
     api.validate_expect(0, 1'b0, 0, "first schedule in bank 0");
     first_schedule = 0;

@@ -765,10 +765,8 @@ class hg_sched_tests;
     insert_keys(tt_streams);
     foreach (tt_streams[i]) streams.push_back(tt_streams[i]);
 
-    // only the BE0 load of ports 1 and 2 outruns its egress port long enough to pass the shared
-    // threshold, because the jumbo frames leave by strict priority between commits
+    // the BE0 load can outrun its egress port behind the guards and the jumbo frames
     env.model.buffer_may_drop = 1'b1;
-    for (int port = 1; port <= 2; port++) env.model.buffer_drop_pairs[16*port+0] = 1'b1;
 
     // ingress to wire latency
     probe = env.make_frame(stream_mac(975), 0, 9212);
@@ -920,9 +918,8 @@ class hg_sched_tests;
     sched.validate_and_compare(0);
     foreach (tt_streams[i]) streams.push_back(tt_streams[i]);
 
-    // only the jumbo frames of ports 0 and 1 can reach the shared threshold
+    // two jumbo sources into port 2
     env.model.buffer_may_drop = 1'b1;
-    for (int port = 0; port <= 1; port++) env.model.buffer_drop_pairs[16*port+0] = 1'b1;
 
     // jumbo backlog on port 2
     for (int port = 0; port < 2; port++) begin

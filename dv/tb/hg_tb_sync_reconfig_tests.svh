@@ -139,10 +139,8 @@ class hg_sync_reconfig_tests extends hg_reconfig_tests;
       streams.push_back(union_streams[i]);
     end
 
-    // every egress port has entries in some schedule, so any BE0 load can pass its shared
-    // threshold; the TT frames are few and the sync frames end at admission
+    // every egress port has entries in some schedule, whose guards can hold back any BE0 load
     env.model.buffer_may_drop = 1'b1;
-    for (int port = 0; port < MacPorts; port++) env.model.buffer_drop_pairs[16*port+0] = 1'b1;
     api.load(0, schedules[0], union_streams);
     api.validate_expect(0, 1'b0, 0, "maintenance in bank 0");
     first_schedule = 0;

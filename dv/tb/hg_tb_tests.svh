@@ -562,7 +562,6 @@ class hg_tests;
 
     // seven ports into port 7, which has a frame ready once its first frame ends
     env.model.buffer_may_drop = 1'b1;
-    for (int port = 0; port < 7; port++) env.model.buffer_drop_pairs[16*port+0] = 1'b1;
     env.monitors[7].backlog_begin(1500, 1501);
     for (int port = 0; port < 7; port++)
       for (int i = 0; i < 40; i++)

@@ -391,8 +391,7 @@ class hg_tt_model;
       return;
     end
 
-    if (model.buffer_may_refuse(ingress, record.class_code))
-      outcome.allowed |= 16'(1 << ReasonBuffer);
+    model.judge_buffer(outcome);
     outcome.abort_allowed = model.abort_allowed;
     outcome.mask = room;
     if (record.pcp_rewrite && outer_tag) data[14] = {record.pcp, data[14][4:0]};
@@ -522,8 +521,7 @@ class hg_tt_model;
                    launch.stream,
                    error_ns
                    ));
-        if (aborted) launch.outcome.aborted[port] = 1'b1;
-        else launch.outcome.delivered[port] = 1'b1;
+        launch.outcome.leave(port, frame, aborted);
         model.checked++;
         launches[port].delete(i);
         return 1'b1;
@@ -539,8 +537,7 @@ class hg_tt_model;
                  launch.entry_ns,
                  start_ns
                  ));
-      if (aborted) launch.outcome.aborted[port] = 1'b1;
-      else launch.outcome.delivered[port] = 1'b1;
+      launch.outcome.leave(port, frame, aborted);
       launched[port]++;
       model.checked++;
       launches[port].delete(i);
@@ -557,7 +554,7 @@ class hg_tt_model;
                  key % 4096,
                  start_ns
                  ));
-        slots[key][i].outcome.delivered[port] = 1'b1;
+        slots[key][i].outcome.leave(port, frame, 1'b0);
         slots[key].delete(i);
         return 1'b1;
       end

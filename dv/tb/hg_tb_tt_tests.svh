@@ -220,9 +220,8 @@ class hg_tt_tests;
     for (int port = 0; port < MacPorts; port++) streams.push_back(100 + port);
 
     // the guards and TT frames of every egress port's entries can hold back the BE0 load of its
-    // source past the shared threshold; a port's TT frames, two per slot at most, stay far below it
+    // source
     env.model.buffer_may_drop = 1'b1;
-    for (int port = 0; port < MacPorts; port++) env.model.buffer_drop_pairs[16*port+0] = 1'b1;
     sched.load_tables(0);
     sched.validate_and_compare(0);
 
