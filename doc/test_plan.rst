@@ -43,6 +43,27 @@ every TT frame must start within 6.4 ns of its entry, in every test except
 ``sync_late_launch``, which sets the time while a frame that no guard held
 back is on the wire.
 
+No frame may be refused by buffer admission, except in the tests that
+overload a share on purpose (``buffer_exhaustion``, ``tt_accuracy``,
+``servo_step_schedule``, ``reconfig_target``, ``reconfig_corners``,
+``reconfig_jumbo_commit``, ``schedule_start`` and ``sync_reconfig``). There
+the model judges every frame that reaches buffer admission. The cycles of the
+decision and of the release are not visible at the XGMII, so the model keeps
+two bounds of the cells charged to each ingress port and class and to the
+shared pool. The high bound charges each cell from the arrival of its first
+byte and holds a frame's cells until 200 ns after the last of its copies has
+left the XGMII. The low bound charges an admitted frame's cells 512 ns after
+its end, the latest admission, and holds them until 400 ns before the start
+of its last copy, the earliest time its egress port can have taken it. A
+copy that never leaves holds its frame's cells to the end of the run at the
+high bound and not at all at the low bound. Frames of one ingress port are
+stored in arrival order, so its earlier frames count as charged before the
+judged one. A frame must be accepted when every cell of it is granted at the
+high bound, and must be refused when its last cell is refused at the low
+bound. A frame between the two may go either way. Each of these tests prints
+the frames judged in each of the three verdicts and how many of those in
+between were refused.
+
 Most tests end with the counter check. It reads every ingress and egress row
 and the row of every stream that the model counted or the test names, and
 compares frames, bytes and dropped frames with the model. Dropped frames
@@ -122,9 +143,8 @@ timing and edge tests run the check beside their own checks.
    * - ``buffer_exhaustion``
      - Seven ports into one, drops counted as ``BUFFER``, then full-rate
        forwarding on every port with no loss. A reservation of 7,000 cells
-       for the host port's TT class leaves a shared pool of 872 cells, and
-       only the BE0 frames of ports 0 to 6 may be refused by buffer
-       admission.
+       for the host port's TT class leaves a shared pool of 872 cells, which
+       the seven sources share.
    * - ``class_order``
      - Strict priority of RC and BE classes and the deficit round robin
        shares of BE1 and BE0.
@@ -204,10 +224,9 @@ timing and edge tests run the check beside their own checks.
        the measured frames. The test fails when fewer than 2,000 are
        measured. Worst early and late error per port, guard of every entry,
        BE frames offered, forwarded and refused by buffer admission, with the
-       BE copies and TT frames adding up to the captures. Only BE0 frames may
-       be refused by buffer admission, because the guards and TT frames of
-       each port's entries can hold back its BE0 source past the shared
-       threshold. A port's TT frames never hold that many cells.
+       BE copies and TT frames adding up to the captures. The guards and TT
+       frames of each port's entries can hold back its BE0 source past the
+       shared threshold.
    * - ``tt_guard``
      - RC0, RC1, BE5 and BE0 frames of 64, 1,518 and 9,216 bytes offered at
        sweeping times ahead of entries behind a jumbo backlog, two TT entries
@@ -283,8 +302,8 @@ timing and edge tests run the check beside their own checks.
        BE frames offered, forwarded and refused by buffer admission, TT
        frames sent, lost, unexpected and away from their entry time. The
        BE copies and TT frames counted must add up to the frames in the
-       captures. Every port has entries in some schedule, so the BE0 frames
-       of every port may be refused by buffer admission, and no TT frame.
+       captures. Every port has entries in some schedule, so the BE0 load of
+       every port can pass its shared threshold.
    * - ``reconfig_corners``
      - A 1,500-byte TT frame on the wire across the activation boundary,
        followed by the new bank's first entry at the spacing limit, with the
@@ -298,11 +317,10 @@ timing and edge tests run the check beside their own checks.
        activated. BE at line rate throughout, every frame and counter against
        the model, with the synchronization counters counting an empty close
        for every close point passed while synchronization is on. Only the
-       BE0 frames of ports 0 and 2 to 7 may be refused by buffer admission.
-       Port 2 has no entries and receives no TT frames. The guard of its
-       empty table before each cycle start holds back less than the
-       1,500-byte frame of 726 that port 1 sends in place of BE0 every cycle,
-       so the BE0 frames of port 1 cannot pass their shared threshold.
+       BE0 load of every port but port 1 can pass its shared threshold. Port 2
+       has no entries and receives no TT frames. The guard of its empty table
+       before each cycle start holds back less than the 1,500-byte frame of
+       726 that port 1 sends in place of BE0 every cycle.
    * - ``sync_reconfig``
      - Four sync masters drifting by up to 100 ppm and one sending arbitrary
        times bring the switch to ``SYNCHRONIZED`` with the core clock 90 ppm
@@ -326,9 +344,9 @@ timing and edge tests run the check beside their own checks.
        counter are checked against the model. The counter check at the end
        includes the synchronization counters, which must not move after the
        last judged close, because no master sends again and stopping the
-       schedule clears ``SYNC_ENABLE`` before the next close point. The BE0
-       frames of every port may be refused by buffer admission, and no TT or
-       sync frame.
+       schedule clears ``SYNC_ENABLE`` before the next close point. Every
+       port has entries in some schedule, so the BE0 load of every port can
+       pass its shared threshold.
    * - ``reconfig_refusals``
      - Every commit refusal (``NOT_STARTED``, ``BUSY``, ``NOT_VALIDATED``,
        ``SHORT_CYCLE`` at 12,351 ns and not at 12,352 ns, ``STEPPED`` at once
@@ -424,10 +442,9 @@ timing and edge tests run the check beside their own checks.
        wire from 300 ns to 7,300 ns ahead of it (in steps of 1,400 ns over
        the commits) with two more queued behind it, over BE0 at line rate.
        Every TT start within 6.4 ns of its entry time, the guard of every
-       entry, every frame and counter against the model. Only the BE0 frames
-       of ports 1 and 2 may be refused by buffer admission. The jumbo frames
-       leave by strict priority between commits and the TT frames use a few
-       cells, so neither reaches the shared threshold of its port and class.
+       entry, every frame and counter against the model. The BE0 load of
+       ports 1 and 2 can pass its shared threshold. The jumbo frames leave by
+       strict priority between commits and the TT frames use a few cells.
    * - ``schedule_start``
      - Five starts of the schedule while two ports send 9,216-byte frames
        into port 2. An entry 12,330 ns after each start (just past the
@@ -435,8 +452,8 @@ timing and edge tests run the check beside their own checks.
        ``LATE_LAUNCH``. An entry 4,000 ns after the start is passed over,
        neither sent nor counted, and its frame is discarded as ``TT_LATE``
        by the stream's entry in the next cycle. Every frame and counter
-       against the model. Only the 9,216-byte frames of ports 0 and 1 may be
-       refused by buffer admission, never a TT frame.
+       against the model. The 9,216-byte frames of ports 0 and 1 can pass
+       their shared threshold.
    * - ``host_tkeep``
      - Host input frames with a hole in ``tkeep``, an empty last beat, a
        partial beat before the last or a last beat not starting at byte 0,
@@ -619,10 +636,10 @@ timing and edge tests run the check beside their own checks.
        synchronization model (readings, ``SYNC_OFFSET``, state, ``SYNC_STEPS``
        and ``SYNC_COLLECTION``), and the synchronization counters at the end
        hold it and the empty close of the stepped time before synchronization
-       is switched off. Only the BE0 frames of port 0 may be refused by buffer
-       admission, because the guards of the entries on port 2 hold them back.
-       Port 3 has one source and an empty table, whose guard before the four
-       cycle starts of the run holds back too little to fill the share.
+       is switched off. The guards of the entries on port 2 can hold back the
+       BE0 frames of port 0 past their shared threshold. Port 3 has one
+       source and an empty table, whose guard before the four cycle starts of
+       the run holds back too little to fill the share.
    * - ``high_words``
      - Synchronized time is set 40 us before bit 32 of the ns count changes,
        and one frame arrives on port 0 before the change and one after it.

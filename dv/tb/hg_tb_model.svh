@@ -64,14 +64,14 @@ class hg_expect;
   endfunction
 endclass
 
-// a change of the cells charged to one ingress port and class
+// change of one pair's charge
 typedef struct {
   realtime at;
   int      pair;
   int      cells;
 } hg_charge_t;
 
-// cells that a frame charges to its port and class until a release that may still be ahead
+// frame held against its pair
 typedef struct {
   realtime free_at;
   bit      released;
@@ -103,11 +103,10 @@ class hg_model;
   // test controls
   bit                    buffer_may_drop;
 
-  // Timing of the buffer charge. Admission decides within 512 ns of a frame's end, the bound
-  // that the TT interval allows for it. An egress port takes a frame at most 370.4 ns ahead of
-  // its start (248 byte times of backlog, the largest gap and the fetch latency), so no copy
-  // frees its cells earlier than 400 ns ahead of its start. The release after the terminate
-  // character is not specified and is given 200 ns.
+  // admission decides within 512 ns of a frame's end, as the TT interval allows. An egress port
+  // takes a frame at most 370.4 ns ahead of its start (248 byte times, the largest gap and the
+  // fetch latency), so no copy frees its cells earlier than 400 ns ahead of its start. The
+  // release after the terminate character has no specified latency and is given 200 ns.
   realtime               admission_bound                                      = 512000.0;
   realtime               egress_lead                                          = 400000.0;
   realtime               release_latency                                      = 200000.0;
@@ -124,14 +123,15 @@ class hg_model;
   int unsigned           share_reserved       [AllPorts]          [       9];
   int unsigned           share_threshold      [AllPorts]          [       9];
 
-  // admission judgements since the last reset
+  // admission verdicts
   int unsigned           buffer_judged;
   int unsigned           buffer_must_accept;
   int unsigned           buffer_must_refuse;
   int unsigned           buffer_either;
   int unsigned           buffer_either_refused;
+  bit                    buffer_trace;
 
-  // occupancy at the high and low bound, filled by finish()
+  // occupancy bounds
   localparam int         HighBound                                            = 0;
   localparam int         LowBound                                             = 1;
   realtime               pool_times           [       2]          [       $];
@@ -174,6 +174,7 @@ class hg_model;
 
   function new();
     foreach (default_vid[p]) default_vid[p] = 1;
+    buffer_trace = $test$plusargs("BUFFER_TRACE");
     reset_shares();
     for (int bank = 0; bank < 2; bank++) begin
       foreach (be_burst[bank][p]) be_burst[bank][p] = 16384;
@@ -443,7 +444,7 @@ class hg_model;
     end
   endfunction
 
-  // while refusals are possible, a frame may end as BUFFER here and is judged in finish()
+  // buffer refusals judged in finish()
   function void judge_buffer(hg_expect outcome);
     if (!buffer_may_drop) return;
     outcome.buffer_judged = 1'b1;
@@ -615,21 +616,32 @@ class hg_model;
     return 10 * port + class_code + 1;
   endfunction
 
-  // reserved share of a pair; a frame without a class counts wholly against the pool
+  // a frame without a class has no reserved share
   function int pair_reserved(int pair);
     if (pair % 10 == 0) return 0;
     return int'(share_reserved[pair/10][pair%10-1]);
   endfunction
 
-  // earliest time at which cell k of a frame can be charged, once its first byte is in
+  // earliest charge of cell k
   function realtime cell_time(hg_expect outcome, int k);
     if (outcome.ingress == HostPort) return outcome.frame.start_time + real'(8 * k) * core_period;
     return outcome.frame.start_time + real'(8 + 64 * k) * 800.0 - 6400.0;
   endfunction
 
-  // Earliest and latest release of a frame's cells. A frame dropped at admission returns them
-  // there. An admitted frame returns them when its last copy has left, and a copy that never
-  // showed at egress may have gone at admission or never.
+  // latest charge of cell k. The write of a cell has no specified latency, so it is given the
+  // admission bound after the cell's last byte.
+  function realtime cell_deadline(hg_expect outcome, int k);
+    int last = 64 * k + 63 < outcome.length ? 64 * k + 63 : outcome.length - 1;
+    realtime arrived;
+    if (outcome.ingress == HostPort)
+      arrived = outcome.frame.start_time + real'(last / 8 + 1) * core_period;
+    else arrived = outcome.frame.start_time + real'(8 + last + 1) * 800.0;
+    if (arrived > outcome.queued_at) arrived = outcome.queued_at;
+    return arrived + admission_bound;
+  endfunction
+
+  // release window of a frame's cells. A copy that never showed at egress may have freed
+  // them at admission or never.
   function void release_window(hg_expect outcome, output realtime early, output realtime late,
                                output bit released);
     realtime decided = outcome.queued_at + admission_bound;
@@ -650,8 +662,7 @@ class hg_model;
     end
   endfunction
 
-  // shared pool use after every change, the sum over pairs of the cells beyond their reserved
-  // share, and for every pair its use and the changes at which it moved
+  // pool and pair use after every change
   function void sweep(int bound, hg_charge_t changes[$]);
     int charged[90];
     int total = 0;
@@ -676,7 +687,7 @@ class hg_model;
     end
   endfunction
 
-  // index of the last change at or before t, or -1
+  // last change up to t
   function int change_at(int bound, realtime t);
     int low = 0;
     int high = pool_times[bound].size() - 1;
@@ -691,7 +702,7 @@ class hg_model;
     return found;
   endfunction
 
-  // pool use of every pair but one after change i
+  // pool use of the other pairs
   function int others_after(int bound, int pair, int i);
     int low = 0;
     int high = pair_changes[bound][pair].size() - 1;
@@ -708,7 +719,7 @@ class hg_model;
     return pool_use[bound][i] - (own > reserved ? own - reserved : 0);
   endfunction
 
-  // highest or lowest pool use of every pair but one from one time to another
+  // extreme pool use of the other pairs
   function int pool_extreme(int bound, bit highest, int pair, realtime from, realtime to);
     int i = change_at(bound, from);
     int extreme = others_after(bound, pair, i);
@@ -721,13 +732,8 @@ class hg_model;
     return extreme;
   endfunction
 
-  // Judge every frame that buffer admission may refuse against the occupancy that the model can
-  // know. The high bound charges a frame's cells as its bytes arrive and holds them until the
-  // latest release, the low bound charges them at the latest admission and holds them until the
-  // earliest release. A frame must be accepted when every cell finds room at the high bound, and
-  // must be refused when its last cell finds none at the low bound. Frames of one ingress port
-  // are stored in their order of arrival, so the earlier frames of the own port count as charged
-  // before any cell of the judged one.
+  // judge every frame that buffer admission may refuse. The earlier frames of its own ingress
+  // port are stored first, so they count as charged before any cell of the judged frame.
   function void judge_admissions();
     hg_expect settled[$];
     hg_charge_t high_changes[$];
@@ -761,9 +767,12 @@ class hg_model;
       for (int k = 0; k < cells; k++)
       high_changes.push_back(hg_charge_t'{cell_time(outcome, k), pair, 1});
       if (released) high_changes.push_back(hg_charge_t'{late, pair, -cells});
-      if (outcome.final_reason == ReasonForwarded && early > outcome.queued_at + admission_bound) begin
-        low_changes.push_back(hg_charge_t'{outcome.queued_at + admission_bound, pair, cells});
-        low_changes.push_back(hg_charge_t'{early, pair, -cells});
+      if (outcome.final_reason == ReasonForwarded) begin
+        for (int k = 0; k < cells; k++) begin
+          if (cell_deadline(outcome, k) >= early) continue;
+          low_changes.push_back(hg_charge_t'{cell_deadline(outcome, k), pair, 1});
+          low_changes.push_back(hg_charge_t'{early, pair, -1});
+        end
       end
     end
     sweep(HighBound, high_changes);
@@ -787,34 +796,79 @@ class hg_model;
           if (held_high[s][j].released && held_high[s][j].free_at <= outcome.frame.start_time)
             held_high[s].delete(j);
           for (int j = held_low[s].size() - 1; j >= 0; j--)
-          if (held_low[s][j].free_at <= decided) held_low[s].delete(j);
+          if (held_low[s][j].free_at <= cell_deadline(outcome, 0)) held_low[s].delete(j);
         end
 
         if (outcome.buffer_judged && !outcome.buffer_checked && slot > 0) begin
           int pair = pair_of(port, outcome.class_code);
           int reserved = int'(share_reserved[port][outcome.class_code]);
           int threshold = int'(share_threshold[port][outcome.class_code]);
-          int own_most = cells - 1;
-          int own_least = cells - 1;
-          int others_most;
-          int others_least;
-          bit must_accept;
-          bit must_refuse;
-          foreach (held_high[slot][j]) own_most += held_high[slot][j].cells;
-          foreach (held_high[0][j]) own_most += held_high[0][j].cells;
-          foreach (held_low[slot][j]) own_least += held_low[slot][j].cells;
-          others_most = pool_extreme(HighBound, 1'b1, pair, outcome.frame.start_time, decided);
-          others_least = pool_extreme(LowBound, 1'b0, pair, cell_time(outcome, cells - 1), decided);
-          must_accept = own_most < reserved || (own_most - reserved < threshold
-              && others_most + (own_most > reserved ? own_most - reserved : 0) < pool_least);
-          must_refuse = own_least >= reserved && (own_least - reserved >= threshold
-              || others_least + own_least - reserved >= pool_most);
+          int pool_most_all = pool_extreme(HighBound, 1'b1, pair, outcome.frame.start_time, decided);
+          int pool_least_all = pool_extreme(LowBound, 1'b0, pair, cell_time(outcome, 0), decided);
+          int most;
+          int least;
+          int most_others = 0;
+          int least_others = 0;
+          int accept_cell = -1;
+          int refuse_cell = -1;
+          bit must_accept = 1'b1;
+          bit must_refuse = 1'b0;
+
+          // every cell granted at the high bound
+          for (int k = 0; k < cells && must_accept; k++) begin
+            most = k;
+            foreach (held_high[slot][j])
+            if (!held_high[slot][j].released || held_high[slot][j].free_at > cell_time(outcome, k))
+              most += held_high[slot][j].cells;
+            foreach (held_high[0][j])
+            if (!held_high[0][j].released || held_high[0][j].free_at > cell_time(outcome, k))
+              most += held_high[0][j].cells;
+            if (most < reserved) continue;
+            most_others = pool_most_all;
+            if (most - reserved < threshold && most_others + most - reserved >= pool_least)
+              most_others = pool_extreme(HighBound, 1'b1, pair, cell_time(outcome, k), decided);
+            if (most - reserved >= threshold || most_others + most - reserved >= pool_least) begin
+              must_accept = 1'b0;
+              accept_cell = k;
+            end
+          end
+
+          // some cell refused at the low bound
+          for (int k = 0; k < cells && !must_refuse; k++) begin
+            least = k;
+            foreach (held_low[slot][j])
+            if (held_low[slot][j].free_at > cell_deadline(outcome, k)) least += held_low[slot][j].cells;
+            if (least < reserved) continue;
+            least_others = pool_least_all;
+            if (least - reserved < threshold && least_others + least - reserved < pool_most
+                && pool_most_all + least - reserved >= pool_most)
+              least_others = pool_extreme(LowBound, 1'b0, pair, cell_time(outcome, k),
+                                          cell_deadline(outcome, k));
+            if (least - reserved >= threshold || least_others + least - reserved >= pool_most) begin
+              must_refuse = 1'b1;
+              refuse_cell = k;
+            end
+          end
+
+          if (buffer_trace)
+            $display(
+                "buffer: %s port %0d class %0d cells %0d, full at cell %0d high, %0d low, other pairs %0d..%0d, %s",
+                outcome.frame.describe(),
+                port,
+                outcome.class_code,
+                cells,
+                accept_cell,
+                refuse_cell,
+                pool_least_all,
+                pool_most_all,
+                hg_reason_e'(outcome.final_reason)
+            );
           expects[i].buffer_checked = 1'b1;
           outcome.buffer_checked = 1'b1;
           buffer_judged++;
           if (must_accept && must_refuse)
-            tb_error($sformatf("%s: buffer bounds crossed, %0d cells held at least, %0d at most",
-                               outcome.frame.describe(), own_least, own_most));
+            tb_error($sformatf("%s: buffer bounds crossed at cell %0d", outcome.frame.describe(),
+                               refuse_cell));
           if (must_accept) buffer_must_accept++;
           else if (must_refuse) buffer_must_refuse++;
           else begin
@@ -823,33 +877,34 @@ class hg_model;
           end
           if (must_accept && outcome.final_reason == ReasonBuffer)
             tb_error($sformatf(
-                     "%s refused by buffer admission, but port %0d class %0d held at most %0d cells before its last (reserved %0d, threshold %0d) and other pairs at most %0d of the shared pool of %0d",
+                     "%s refused by buffer admission, but port %0d class %0d held at most %0d cells before its last cell (reserved %0d, threshold %0d) and other pairs at most %0d of the shared pool of %0d",
                      outcome.frame.describe(),
                      port,
                      outcome.class_code,
-                     own_most,
+                     most,
                      reserved,
                      threshold,
-                     others_most,
+                     most_others,
                      pool_least
                      ));
           if (must_refuse && outcome.final_reason == ReasonForwarded)
             tb_error($sformatf(
-                     "%s forwarded, but port %0d class %0d held at least %0d cells before its last (reserved %0d, threshold %0d) and other pairs at least %0d of the shared pool of %0d",
+                     "%s forwarded, but port %0d class %0d held at least %0d cells before cell %0d (reserved %0d, threshold %0d) and other pairs at least %0d of the shared pool of %0d",
                      outcome.frame.describe(),
                      port,
                      outcome.class_code,
-                     own_least,
+                     least,
+                     refuse_cell,
                      reserved,
                      threshold,
-                     others_least,
+                     least_others,
                      pool_most
                      ));
         end
 
         release_window(outcome, early, late, released);
         held_high[slot].push_back(hg_held_t'{late, released, cells});
-        if (outcome.final_reason == ReasonForwarded && early > decided)
+        if (outcome.final_reason == ReasonForwarded)
           held_low[slot].push_back(hg_held_t'{early, 1'b1, cells});
       end
     end
