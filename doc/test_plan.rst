@@ -52,17 +52,17 @@ decision and of the release are not visible at the XGMII, so the model keeps
 two bounds of the cells charged to each ingress port and class and to the
 shared pool. The high bound charges each cell from the arrival of its first
 byte and holds a frame's cells until 200 ns after the last of its copies has
-left the XGMII. The low bound charges an admitted frame's cells 512 ns after
-its end, the latest admission, and holds them until 400 ns before the start
-of its last copy, the earliest time its egress port can have taken it. A
-copy that never leaves holds its frame's cells to the end of the run at the
-high bound and not at all at the low bound. Frames of one ingress port are
-stored in arrival order, so its earlier frames count as charged before the
-judged one. A frame must be accepted when every cell of it is granted at the
-high bound, and must be refused when its last cell is refused at the low
-bound. A frame between the two may go either way. Each of these tests prints
-the frames judged in each of the three verdicts and how many of those in
-between were refused.
+left the XGMII. The low bound charges each cell of an admitted frame 512 ns
+after its last byte, the admission bound, and holds the cells until 400 ns
+before the start of the frame's last copy, the earliest time its egress port
+can have taken it. A copy that never leaves holds its frame's cells to the
+end of the run at the high bound and not at all at the low bound. Frames of
+one ingress port are stored in arrival order, so its earlier frames count as
+charged before the judged one. A frame must be accepted when every cell of it
+is granted at the high bound, and must be refused when one of its cells is
+refused at the low bound. A frame between the two may go either way. Each of
+these tests prints the frames judged in each of the three verdicts and how
+many of those in between were refused.
 
 Most tests end with the counter check. It reads every ingress and egress row
 and the row of every stream that the model counted or the test names, and
