@@ -102,14 +102,6 @@ class hg_model;
 
   // test controls
   bit                    buffer_may_drop;
-
-  // admission decides within 512 ns of a frame's end, as the TT interval allows. An egress port
-  // takes a frame at most 370.4 ns ahead of its start (248 byte times, the largest gap and the
-  // fetch latency), so no copy frees its cells earlier than 400 ns ahead of its start. The
-  // release after the terminate character has no specified latency and is given 200 ns.
-  realtime               admission_bound                                      = 512000.0;
-  realtime               egress_lead                                          = 400000.0;
-  realtime               release_latency                                      = 200000.0;
   bit                    abort_allowed;
   bit                    reset_drop_allowed;
   bit                    underrun_allowed;
@@ -118,6 +110,14 @@ class hg_model;
   bit                    quiet;
   bit                    discard_allowed;
   bit             [ 8:0] discard_ports                                        = 9'h1ff;
+
+  // admission decides within 512 ns of a frame's end, as the TT interval allows. An egress port
+  // takes a frame at most 370.4 ns ahead of its start (248 byte times, the largest gap and the
+  // fetch latency), so no copy frees its cells earlier than 400 ns ahead of its start. The
+  // release after the terminate character has no specified latency and is given 200 ns.
+  realtime               admission_bound                                      = 512000.0;
+  realtime               egress_lead                                          = 400000.0;
+  realtime               release_latency                                      = 200000.0;
 
   // SHARE of every ingress port and class
   int unsigned           share_reserved       [AllPorts]          [       9];
