@@ -466,7 +466,9 @@ lost cells. When a cell is refused, the frame stores nothing further and
 is dropped as ``BUFFER`` at admission. Its cells return to the pool.
 
 A frame's cells return to the pool when the last of its copies has been sent
-or discarded, except after a queue link error (see Queue link errors). After
+or discarded, except after a queue link error (see Queue link errors). A copy
+counts as sent once its egress port has read the copy's last cell from the
+buffer, which can be before the copy's first byte reaches the XGMII. After
 any period of exhaustion, when the congestion ends, every cell that is not
 lost returns, and forwarding continues at full rate.
 
