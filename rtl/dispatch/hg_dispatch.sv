@@ -51,6 +51,7 @@ module hg_dispatch
 
   // schedule side
   logic             running;
+  logic             position_hold;
   logic             next_known;
   logic      [31:0] next_time;
   logic             tt_hold;
@@ -113,6 +114,7 @@ module hg_dispatch
         .entry_launch_cont_ns_o(entry_launch_cont_ns),
         .entry_time_o          (entry_time),
         .running_o             (running),
+        .hold_o                (position_hold),
         .next_known_o          (next_known),
         .next_time_o           (next_time)
     );
@@ -161,6 +163,7 @@ module hg_dispatch
     assign event_valid_o     = 1'b0;
     assign event_o           = '0;
     assign running           = 1'b0;
+    assign position_hold     = 1'b0;
     assign next_known        = 1'b0;
     assign next_time         = '0;
     assign tt_hold           = 1'b0;
@@ -221,8 +224,8 @@ module hg_dispatch
       .resolve_empty_i (empty),
       .resolve_time_i  (pending_time),
       .resolve_length_i(resolve_length),
-      .guard_open_i    (!running && !pending),
-      .guard_known_i   (pending || next_known),
+      .guard_open_i    (!running && !pending && !position_hold),
+      .guard_known_i   ((pending || next_known) && !position_hold),
       .guard_time_i    (pending ? pending_time : next_time),
       .commit_ready_o  (commit_ready),
       .resolve_ready_o (resolve_ready),
@@ -259,10 +262,23 @@ module hg_dispatch
   assign fetch_o       = tt_hold ? tt_fetch : lower_fetch;
 
   `HG_INVARIANT(a_one_source, clk_i, rst_ni, !(commit && (resolve || empty)))
+  `HG_INVARIANT(a_no_commit_in_hold, clk_i, rst_ni, !(commit && position_hold))
   `HG_INVARIANT(a_host_no_tt, clk_i, rst_ni,
                 HAS_TT || !(fetch_valid_o && fetch_o.tclass == HG_TC_TT))
   `HG_INVARIANT(
       a_tt_launch_tagged, clk_i, rst_ni,
       !(fetch_valid_o && fetch_o.tclass == HG_TC_TT && !fetch_o.discard) || fetch_o.launch_valid)
+
+`ifndef SYNTHESIS
+  // a lower-class frame waits while the position is invalid
+  logic head_waiting;
+
+  always_comb begin
+    head_waiting = 1'b0;
+    for (int q = 0; q < HG_QUEUES; q++) head_waiting |= qhead_i[q].valid;
+  end
+
+  `HG_COVER(c_position_hold, clk_i, rst_ni, position_hold && !running && head_waiting)
+`endif
 
 endmodule

@@ -32,6 +32,7 @@ module hg_table_walker
     output logic          [31:0] entry_time_o,
 
     output logic        running_o,
+    output logic        hold_o,
     output logic        next_known_o,
     output logic [31:0] next_time_o
 );
@@ -91,6 +92,21 @@ module hg_table_walker
   // in the cycle of a step
   assign time_live = epoch_i.running && time_q.cycle_valid && !time_q.stepped
                   && timebus_i.cycle_valid && !timebus_i.stepped && time_q.cycle_len_ns != '0;
+
+  // Lower classes wait while the schedule runs and the position is invalid,
+  // and through the seek that follows, because the guard has no entry of the
+  // new timeline until the seek ends. The walker leaves idle in the cycle
+  // after the position is valid, so the two terms of the hold meet.
+  logic position_hold_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      position_hold_q <= 1'b0;
+    end else begin
+      position_hold_q <= epoch_i.running && !(time_q.cycle_valid && !time_q.stepped
+                                              && timebus_i.cycle_valid && !timebus_i.stepped);
+    end
+  end
 
   // walker state
   walk_state_e            state_q;
@@ -598,6 +614,7 @@ module hg_table_walker
   assign entry_time_o           = result_time_q;
 
   assign running_o              = state_q != WALK_IDLE;
+  assign hold_o                 = position_hold_q || state_q == WALK_SEEK;
   assign next_known_o           = state_q == WALK_RUN && next_known_q;
   assign next_time_o            = next_time_q;
 
