@@ -227,9 +227,10 @@ as ``SYNC_LATE`` with its stored length as bytes. It is never counted as
 host output) is never late.
 
 A launch is late when the transmitter is still busy at the launch time with
-a frame that no guard held back, for example at an entry within the longest
-frame time after a time step or set (see Steps, sets and cycle length changes
-under Time-triggered dispatch).
+a frame that the guard did not hold back for that entry, for example a
+lower-class frame committed before a time step or set, at an entry within the
+longest frame time after it (see Steps, sets and cycle length changes under
+Time-triggered dispatch).
 
 The fetch latency is at most 160 ns. It is measured from the core cycle in
 which an idle egress port accepts a frame from its dispatcher to the start

@@ -168,7 +168,9 @@ its launch time, so it is held until then and cannot leave before T. The entry
 time is therefore kept free of lower classes whether or not a frame was found,
 and a frame that fits the largest usable gap always finds room after an empty
 entry. While TT dispatch does not run there is no T_next and lower classes run
-at line rate.
+at line rate, except that a running schedule holds them while the cycle
+position is not valid and through the seek that follows (see Steps, sets and
+cycle length changes).
 
 While the table of the current cycle is empty, the start of the next cycle
 less 64 ns takes the place of T_next, because a commit can give the next cycle
@@ -221,8 +223,33 @@ normally in the following cycle. A seek through a full table takes about
 passed over. The seek that follows a start of the schedule passes over more
 entries, as described under Stopped and unsynchronized operation.
 
+While the schedule runs, no lower-class frame is committed on a port from the
+core cycle after its dispatcher sees the position become invalid until the seek
+that follows has ended, and the guard then runs against the first entry to be
+handled. An entry handed over before the step keeps its place as the earliest
+entry that is not resolved, and its frame is still sent. Lower classes wait for
+the invalid position, up to 80 core cycles, and for the seek. This is at most
+2,100 ns after a step, a set or a length change that no other follows within
+that time, and each further one starts the wait again. Every entry handled after
+the seek is therefore guarded against every lower-class frame committed after
+the step, set or change.
+
 A frame handed to its egress port before a step keeps the launch time that it
-was given, in the time before the step.
+was given, in the time before the step. A lower-class frame committed before the
+position became invalid was guarded against the entries of the old timeline,
+and it keeps its place on the wire. Such a frame can keep the transmitter busy
+for the wire time of the longest lower-class frame (7,383 ns for 9,216 bytes)
+plus the egress backlog and the fetch latency, counted from the core cycle in
+which the position became invalid. An entry handled after the seek whose entry
+time falls in that time can find the transmitter busy. Its frame then starts
+late and is counted as ``LATE_LAUNCH``, and a sync frame is cut and counted as
+``SYNC_LATE``, as described under XGMII transmit. Unlike the seek after a start,
+this seek does not pass over the entries within the activation margin, because
+only frames committed before the step can delay them. The margin is longer than
+that busy time, so an entry due 12,288 ns or more after the position becomes
+valid again is handled as usual, and the frame that it sends starts within 6.4
+ns of its entry time and is not counted as ``LATE_LAUNCH``, whatever lower-class
+load the port carried before the step.
 
 A backward step can leave frames whose admission cycle lies after the target
 cycle of the entries that follow. They stay in their slots until an entry of
