@@ -242,6 +242,11 @@ function automatic void check_guard(longint start, longint stop);
   end
 endfunction
 
+// the position as the dispatcher saw it in the cycle before
+bit position_lost_q = 1'b0;
+
+always @(posedge clk) position_lost_q <= epoch.running && (!timebus.cycle_valid || timebus.stepped);
+
 always @(posedge clk) begin
   accepted_q <= 1'b0;
   for (int q = 0; q < HG_QUEUES; q++) if (refill[q] != 0) refill[q]--;
@@ -312,6 +317,7 @@ always @(posedge clk) begin
       end else begin
         lower_count++;
         if (fetch.launch_valid) lower_sync_count++;
+        if (position_lost_q) error($sformatf("lower-class frame committed at %0d with the position invalid", now));
         check_guard(start, stop);
       end
     end
