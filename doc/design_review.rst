@@ -507,3 +507,25 @@ and medium for a missed budget or target.
        every close lies on the grid (Integration cycles). Cover point
        ``hg_sync_cycles.c_mark_below_delay``.
      - Top-level test ``sync_mark_below_delay``.
+   * - R7-6
+     - While the schedule ran, a step, a set or a cycle length change left
+       the table walker idle until the position was valid again, and the
+       guard was then open. An RC or BE frame committed in that time was
+       guarded against no entry, so an entry due up to about 7.4 us after the
+       position became valid could find the transmitter busy, start late and
+       be counted as ``LATE_LAUNCH``, and a TT sync frame was cut.
+     - high
+     - While the schedule runs, the dispatcher commits no lower-class frame
+       from the core cycle after the position becomes invalid until the seek
+       has ended. The hold is a register set from the time bus, continued by
+       the walker's seek state. The seek does not pass over the entries
+       within the activation margin as after a start, because only frames
+       committed before the step can still delay them, and those were
+       guarded against the old timeline. The wait, its bound and the entries
+       that are guaranteed on time are stated under Steps, sets and cycle
+       length changes. Dispatcher assertion ``a_no_commit_in_hold`` and cover
+       point ``hg_dispatch.c_position_hold``.
+     - Top-level test ``step_guard`` (a forward and a backward
+       ``TIME_SET`` and a cycle length change, each 3 us before an entry on a
+       port backlogged with 9,216-byte BE frames). ``servo_step_schedule``
+       (a servo step under line-rate BE load).

@@ -40,8 +40,8 @@ port with windows fails when no gap was checked in them.
 
 ``LATE_LAUNCH`` must stay zero, and
 every TT frame must start within 6.4 ns of its entry, in every test except
-``sync_late_launch``, which sets the time while a frame that no guard held
-back is on the wire.
+``sync_late_launch``, which sets the time while a BE frame committed before
+the set is on the wire.
 
 Most tests end with the counter check. It reads every ingress and egress row
 and the row of every stream that the model counted or the test names, and
@@ -437,6 +437,18 @@ timing and edge tests run the check beside their own checks.
        by the stream's entry in the next cycle. Every frame and counter
        against the model. Only the 9,216-byte frames of ports 0 and 1 may be
        refused by buffer admission, never a TT frame.
+   * - ``step_guard``
+     - A running schedule in a 50 us cycle with two ports sending 9,216-byte
+       BE frames into port 2, whose table has two pairs of entries 5 us
+       apart, so the wire is idle between them. Each round moves the
+       position from between a pair to 3 us before an entry, by a
+       ``TIME_SET`` forward, a ``TIME_SET`` backward and a new cycle length,
+       and sends that entry's TT frame after the move. Every TT frame must
+       start within 6.4 ns of its entry, ``LATE_LAUNCH`` must read zero, no
+       BE frame may start between the move and the entry, and the guard of
+       every entry, every frame and counter are checked against the model.
+       Two rounds by default (``+ROUNDS``). Only the 9,216-byte frames of
+       ports 0 and 1 may be refused by buffer admission.
    * - ``host_tkeep``
      - Host input frames with a hole in ``tkeep``, an empty last beat, a
        partial beat before the last or a last beat not starting at byte 0,
@@ -855,6 +867,9 @@ named by group and coverpoint, and each of its bins must be hit.
      - An insertion is refused because the table is full.
    * - ``hg_free_lists.c_splice_to_empty``
      - A released chain is spliced onto an empty free list.
+   * - ``hg_dispatch.c_position_hold``
+     - A lower-class frame waits because the schedule runs and the cycle
+       position is not valid.
    * - ``hg_mac_tx.c_underrun``
      - A transmit FIFO runs dry inside a frame.
    * - ``hg_mac_tx.c_sync_late``

@@ -13,7 +13,7 @@ TESTS := forwarding registers buffer_exhaustion throughput_random throughput_mix
 	line_rate_64 line_rate_69 multicast_all class_order stream_rewrite queue_ecc queue_ecc_multicast queue_ecc_double_fault mac_errors tx_underrun \
 	host_tkeep reset_tx_last_beat sync_target sync_faulty sync_coldstart sync_checks sync_residence \
 	tt_accuracy tt_guard tt_gap_drop tt_late_full_empty tt_window_wrap tt_empty_gap \
-	reconfig_target reconfig_corners reconfig_refusals reconfig_races reconfig_jumbo_commit schedule_start sync_late_launch sync_settings \
+	reconfig_target reconfig_corners reconfig_refusals reconfig_races reconfig_jumbo_commit schedule_start step_guard sync_late_launch sync_settings \
 	cycle_timing sync_reconfig cycle_one_second tt_window_edges sync_eight_masters sync_lost_step time_increment \
 	sync_negative_step \
 	arrival_rx_reset reset_tx_first_cycle servo_step_schedule \

@@ -57,6 +57,7 @@ class hg_sched_tests;
       "reconfig_races": run_races();
       "reconfig_jumbo_commit": run_jumbo_commit();
       "schedule_start": run_schedule_start();
+      "step_guard": run_step_guard();
       default: tb_error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -998,5 +999,199 @@ class hg_sched_tests;
     if (first_sent != rounds)
       tb_error($sformatf("%0d frames sent by the first entry after %0d starts", first_sent, rounds));
     if (busy_min > busy_max) tb_error("port 2 was idle at every start");
+  endtask
+
+  // A move made while port 2 is idle between two entries 5 us apart, with 9,216-byte BE frames
+  // waiting, to 3 us before the entry of the given stream, whose frame is sent after the move.
+  // Kind 0 sets the time forward, 1 sets it back and 2 writes a new cycle length.
+  task jump_time(int kind, longint cycle, real old_ns, real landing_ns, int stream,
+                 real window_ns, ref real landings[$], ref real entries[$], ref int marks[$]);
+    real entry_ns;
+    longint unsigned length = 0;
+
+    // a cycle length that puts the old position near landing_ns, in this cycle or a later one
+    if (kind == 2) begin
+      for (int shift = 0; shift < 4 && length == 0; shift++) begin
+        longint unsigned write_ns = longint'(cycle_start(cycle + shift) + old_ns);
+        for (longint unsigned trial = 43000; trial < 50000 && length == 0; trial++) begin
+          longint unsigned position = write_ns % trial;
+          if (position > longint'(landing_ns) - 150 && position < longint'(landing_ns) + 150) begin
+            length = trial;
+            cycle  = cycle + shift;
+          end
+        end
+      end
+      if (length == 0) begin
+        tb_error($sformatf("no cycle length puts a write near %.0f ns into a cycle", landing_ns));
+        return;
+      end
+    end
+
+    dispatch.wait_ns(cycle_start(cycle) + old_ns);
+    tt.advance_all(sched.now_ns());
+    if (kind < 2) begin
+      real set_ns = cycle_start(cycle) + landing_ns;
+      bit [63:0] value = 64'(longint'(set_ns));
+      realtime sampled;
+      real before_ns;
+      env.bus.write(RegTimeSetLo, value[31:0]);
+      env.bus.write(RegTimeSetHi, value[63:32]);
+      #(20.0 * env.model.core_period);
+      sampled = $realtime;
+      before_ns = env.model.ns_at(sampled);
+      env.api.calibrate_time();
+      tt.moved(env.model.ns_at(sampled) - before_ns);
+      tt.seek(set_ns + 200.0);
+      landings.push_back(set_ns);
+    end else begin
+      real write_ns = cycle_start(cycle) + old_ns;
+      sched.set_cycle_len(length);
+      tt.seek(write_ns + 250.0);
+      landings.push_back(write_ns);
+    end
+    marks.push_back(tt.lower_start[2].size());
+    begin
+      longint landed = tt.cycle_of(landings[$]);
+      entry_ns = real'(landed) * real'(tt.cycle_len) + (stream == 981 ? 10000.0 : 25000.0);
+      dispatch.send_tt_at(6, env.make_frame(dispatch.tt_mac(stream), 6, 300),
+                          real'(landed) * real'(tt.cycle_len) + window_ns);
+    end
+    entries.push_back(entry_ns);
+  endtask
+
+  // a time at or after from_ns that lies 1 us or more from the handling time of every entry
+  // of port 2, under both the current and the given cycle length
+  function real clear_of_entries(real from_ns, longint unsigned length);
+    longint unsigned lengths[2] = '{tt.cycle_len, length};
+    for (real at_ns = from_ns; at_ns < from_ns + 200000.0; at_ns += 500.0) begin
+      bit clear = 1'b1;
+      foreach (lengths[l]) begin
+        real position = at_ns - $floor(at_ns / real'(lengths[l])) * real'(lengths[l]);
+        foreach (tt.tables[0][2][i]) begin
+          real handle_ns = real'(tt.tables[0][2][i].offset) - real'(TtLeadNs);
+          if (position > handle_ns - 1000.0 && position < handle_ns + 1000.0) clear = 1'b0;
+          if (position - real'(lengths[l]) > handle_ns - 1000.0) clear = 1'b0;
+        end
+      end
+      if (clear) return at_ns;
+    end
+    tb_error($sformatf("no time after %.0f ns is clear of the entries", from_ns));
+    return from_ns;
+  endfunction
+
+  // back to the first cycle length, away from every entry, so no TT frame is due near it
+  task restore_length(real from_ns, longint unsigned length);
+    real at_ns = clear_of_entries(from_ns, length);
+    dispatch.wait_ns(at_ns);
+    tt.advance_all(sched.now_ns());
+    sched.set_cycle_len(length);
+    tt.seek(at_ns + 250.0);
+  endtask
+
+  task run_step_guard();
+    int streams[$];
+    int tt_streams[$] = '{980, 981, 982, 983, 984};
+    int unsigned offsets[5] = '{5000, 10000, 25000, 30000, 42000};
+    int unsigned opens[5] = '{1000, 7000, 20000, 26000, 36000};
+    int unsigned closes[5] = '{3000, 8500, 23500, 28000, 40000};
+    string names[3] = '{"forward TIME_SET", "backward TIME_SET", "cycle length change"};
+    real landings[$];
+    real entries[$];
+    int marks[$];
+    int rounds;
+    int held_starts = 0;
+    longint cycle;
+    hg_counter_t late_launch;
+    string moves = "";
+    if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 2;
+    dispatch.setup(50000);
+    port_streams(streams);
+
+    foreach (tt_streams[k]) begin
+      sched.add_tt_stream(0, tt_streams[k], 9'h004, 400, opens[k], closes[k],
+                          dispatch.tt_mac(tt_streams[k]));
+      tt.tables[0][2].push_back('{offset: offsets[k], stream: tt_streams[k], next_cycle: 1'b0});
+      streams.push_back(tt_streams[k]);
+    end
+    sched.load_tables(0);
+    sched.validate_and_compare(0);
+
+    // ports 0 and 1 keep port 2 backlogged, so their BE0 shares can fill
+    env.model.buffer_may_drop = 1'b1;
+    for (int port = 0; port <= 1; port++) begin
+      env.model.buffer_drop_pairs[16*port+0] = 1'b1;
+      dispatch.feeds[port].be_mac = stream_mac(102);
+      dispatch.feeds[port].be_min = 9212;
+      dispatch.feeds[port].be_max = 9212;
+      dispatch.feeds[port].be_on  = 1'b1;
+    end
+
+    cycle = tt.cycle_of(sched.now_ns()) + 2;
+    sched.start(0, cycle_start(cycle) + 12000.0);
+    cycle++;
+
+    // forward from 1 us after the entry at 5,000 ns to 3 us before 982, backward from 1 us
+    // after the entry at 25,000 ns to 3 us before 981, and a cycle length that puts the
+    // position 3 us before 982
+    for (int round = 0; round < rounds; round++) begin
+      jump_time(0, cycle, 6000.0, 22000.0, 982, 22400.0, landings, entries, marks);
+      cycle = tt.cycle_of(sched.now_ns()) + 1;
+      jump_time(1, cycle, 26000.0, 7000.0, 981, 7400.0, landings, entries, marks);
+      cycle = tt.cycle_of(sched.now_ns()) + 1;
+      jump_time(2, cycle, 7000.0, 22000.0, 982, 22400.0, landings, entries, marks);
+      restore_length(entries[$] + 2000.0, 50000);
+      cycle = tt.cycle_of(sched.now_ns()) + 1;
+    end
+    sched.stop(cycle_start(cycle) + 36000.0);
+    dispatch.stop_feeds();
+    wait_buffer_idle(1000000.0);
+    tests.finish_and_check(streams);
+    if (tt.slot_frames() != 0)
+      tb_error($sformatf("%0d TT frames left in their slots", tt.slot_frames()));
+    tt.check_guard();
+    tests.check_link_errors();
+
+    // the backlog waits from each move until the entry, because no 9,216-byte frame fits
+    // between the end of the seek and an entry 3 us away
+    foreach (landings[j]) begin
+      real first = 1.0e30;
+      int  last = j + 1 < marks.size() ? marks[j+1] : tt.lower_start[2].size();
+      for (int i = marks[j]; i < last; i++) begin
+        if (tt.lower_start[2][i] > landings[j] && tt.lower_start[2][i] < entries[j]) begin
+          held_starts++;
+          tb_error($sformatf(
+                   "port 2: lower-class frame from %.1f to %.1f ns starts between the %s to %.0f ns and the entry at %.0f ns",
+                   tt.lower_start[2][i],
+                   tt.lower_end[2][i],
+                   names[j%3],
+                   landings[j],
+                   entries[j]
+                   ));
+        end
+        if (tt.lower_start[2][i] >= entries[j] && tt.lower_start[2][i] < first)
+          first = tt.lower_start[2][i];
+      end
+      moves = {moves, $sformatf("%s%.0f", j == 0 ? "" : " ", first - entries[j])};
+    end
+    env.api.read_counter(1, EgressKinds * 2 + KindLateLaunch, late_launch);
+    if (late_launch.frames != 0)
+      tb_error($sformatf("port 2 LATE_LAUNCH %0d after the moves", late_launch.frames));
+    if (tt.launched[2] != landings.size())
+      tb_error($sformatf("%0d TT frames sent on port 2, expected one after each of %0d moves",
+                         tt.launched[2], landings.size()));
+    tests.results = $sformatf(
+        {
+          "%0d moves of the time or cycle length on port 2 backlogged with 9,216-byte BE frames, ",
+          "each 3 us before an entry: TT frames sent %0d, worst start error (frames early/late ns) ",
+          "%s, LATE_LAUNCH %0d, lower-class starts between a move and its entry %0d, first BE ",
+          "start after each entry (ns) %s"
+        },
+        landings.size(),
+        tt.launched[2],
+        tt.accuracy_text(),
+        late_launch.frames,
+        held_starts,
+        moves
+    );
   endtask
 endclass

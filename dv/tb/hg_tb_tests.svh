@@ -2196,7 +2196,7 @@ class hg_test_runner;
         hg_sync_reconfig_tests cases = new(tests);
         cases.run_sync_reconfig();
       end
-      "reconfig_races", "reconfig_jumbo_commit", "schedule_start": begin
+      "reconfig_races", "reconfig_jumbo_commit", "schedule_start", "step_guard": begin
         hg_sched_tests sched_tests = new(tests);
         sched_tests.run(name);
       end

@@ -262,6 +262,11 @@ class hg_tt_model;
     stop_ns = at_ns;
   endfunction
 
+  // a time set moves the end of every frame already on a wire into the new time
+  function void moved(real delta_ns);
+    foreach (wire_end[port]) wire_end[port] += delta_ns;
+  endfunction
+
   // handle every entry of a port whose handling time has passed
   function void advance(int port, real now_ns);
     while (cursor_valid[port]) begin
