@@ -42,13 +42,14 @@ port with windows fails when no gap was checked in them.
 
 ``LATE_LAUNCH`` must stay zero, and
 every TT frame must start within 6.4 ns of its entry, in every test except
-``sync_late_launch``, which sets the time while a frame that no guard held
-back is on the wire.
+``sync_late_launch``, which sets the time while a BE frame committed before
+the set is on the wire.
 
 No frame may be refused by buffer admission, except in the tests that
 overload a share on purpose (``buffer_exhaustion``, ``tt_accuracy``,
 ``servo_step_schedule``, ``reconfig_target``, ``reconfig_corners``,
-``reconfig_jumbo_commit``, ``schedule_start`` and ``sync_reconfig``). There
+``reconfig_jumbo_commit``, ``schedule_start``, ``sync_reconfig`` and
+``step_guard``). There
 the model judges every frame that reaches buffer admission. The cycles of the
 decision and of the release are not visible at the XGMII, so the model keeps
 two bounds of the cells charged to each ingress port and class and to the
@@ -458,6 +459,18 @@ own checks.
        by the stream's entry in the next cycle. Every frame and counter
        against the model. The 9,216-byte frames of ports 0 and 1 can pass
        their shared threshold.
+   * - ``step_guard``
+     - A running schedule in a 50 us cycle with two ports sending 9,216-byte
+       BE frames into port 2, whose table has two pairs of entries 5 us
+       apart, so the wire is idle between them. Each round moves the
+       position from between a pair to 3 us before an entry, by a
+       ``TIME_SET`` forward, a ``TIME_SET`` backward and a new cycle length,
+       and sends that entry's TT frame after the move. Every TT frame must
+       start within 6.4 ns of its entry, ``LATE_LAUNCH`` must read zero, no
+       BE frame may start between the move and the entry, and the guard of
+       every entry, every frame and counter are checked against the model.
+       Two rounds by default (``+ROUNDS``). Buffer refusals of the jumbo
+       frames are judged against the model's bounds.
    * - ``host_tkeep``
      - Host input frames with a hole in ``tkeep``, an empty last beat, a
        partial beat before the last or a last beat not starting at byte 0,
@@ -915,6 +928,9 @@ named by group and coverpoint, and each of its bins must be hit.
      - An insertion is refused because the table is full.
    * - ``hg_free_lists.c_splice_to_empty``
      - A released chain is spliced onto an empty free list.
+   * - ``hg_dispatch.c_position_hold``
+     - A lower-class frame waits because the schedule runs and the cycle
+       position is not valid.
    * - ``hg_mac_tx.c_underrun``
      - A transmit FIFO runs dry inside a frame.
    * - ``hg_mac_tx.c_sync_late``
