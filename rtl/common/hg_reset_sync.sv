@@ -7,7 +7,11 @@ module hg_reset_sync #(
 );
 
   // asserted at once, released after STAGES clock edges; the last stage
-  // drives asynchronous resets downstream, which is the point of this cell
+  // drives asynchronous resets downstream, which is the point of this cell.
+  // A two-state simulator that starts the stages at random can start the
+  // output low. The flops below then see no falling edge and are cleared only
+  // at their first clock edge, where a flop without reset that samples them
+  // takes random data.
   /* verilator lint_off SYNCASYNCNET */
   logic [STAGES-1:0] stage_q;
   /* verilator lint_on SYNCASYNCNET */

@@ -28,7 +28,6 @@ module hg_mac_tx
   localparam logic [7:0] XGMII_IDLE = 8'h07;
   localparam logic [7:0] XGMII_ERROR = 8'hFE;
   localparam logic [63:0] IDLE_WORD = {8{XGMII_IDLE}};
-  localparam logic [63:0] ERROR_WORD = {8{XGMII_ERROR}};
   localparam logic [63:0] PREAMBLE = 64'hD555_5555_5555_55FB;
   localparam logic [7:0] PREAMBLE_CTRL = 8'h01;
   localparam logic [LEVEL_W-1:0] START_LEVEL = LEVEL_W'(16);
@@ -294,12 +293,16 @@ module hg_mac_tx
   assign underrun_o = chunk_short;
   assign sync_late_o = chunk_abort;
 
-  // The pin register has no reset, so a word launched before a reset stays
-  // on the pins for its whole cycle and a frame reported by sent_o is never
-  // cut. From the first edge in reset the pins carry /E/ on every lane.
-  always_ff @(posedge clk_i) begin
-    txd_q <= running_q ? txd_d : ERROR_WORD;
-    txc_q <= running_q ? txc_d : '1;
+  // The pins go to idle the moment the reset is asserted, so a reset inside
+  // the cycle of a terminate word cuts a frame that sent_o has already reported.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      txd_q <= IDLE_WORD;
+      txc_q <= '1;
+    end else begin
+      txd_q <= running_q ? txd_d : IDLE_WORD;
+      txc_q <= running_q ? txc_d : '1;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
