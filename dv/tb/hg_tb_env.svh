@@ -467,9 +467,41 @@ class hg_env extends hg_frame_sink;
     if (predicting) model.on_egress(frame);
   endfunction
 
+  // Every lane of every port carries idle from the assertion of the transmit
+  // reset to the word launched at the third rising edge after its release.
+  // At power-up the check starts at the first sample, because a two-state
+  // simulator may clear the pins only at the first edge.
+  task check_tx_idle(bit from_assertion);
+    int released = 0;
+    bit high;
+    if (from_assertion) begin
+      #(1.0);
+      check_tx_pins("at the assertion of the transmit reset");
+    end
+    while (released < 3) begin
+      @(posedge ctrl_vif.clk_tx);
+      high = ctrl_vif.rst_tx_n;
+      @(negedge ctrl_vif.clk_tx);
+      check_tx_pins(high ? $sformatf("%0d edges after the release of the transmit reset",
+                                     released + 1) : "in transmit reset");
+      if (high) released++;
+    end
+  endtask
+
+  function void check_tx_pins(string when);
+    foreach (tx_vif[port]) begin
+      if (tx_vif[port].d != {8{8'h07}} || tx_vif[port].c != 8'hff)
+        tb_error($sformatf("port %0d: XGMII transmit data 0x%016x control 0x%02x %s, expected idle",
+                           port, tx_vif[port].d, tx_vif[port].c, when));
+    end
+  endfunction
+
   task reset_all();
     ctrl_vif.rst_core_n = 1'b0;
     ctrl_vif.rst_tx_n   = 1'b0;
+    fork
+      check_tx_idle(1'b0);
+    join_none
     for (int port = 0; port < 8; port++) rx_vif[port].rst_n = 1'b0;
     repeat (20) @(posedge ctrl_vif.clk_core);
     for (int port = 0; port < 8; port++) rx_vif[port].rst_n = 1'b1;

@@ -140,7 +140,7 @@ class hg_mgmt_cases;
     int cut = 0;
     int complete = 0;
     int missing = 0;
-    int not_error = 0;
+    int not_idle = 0;
     bit [31:0] idle_free;
     bit [31:0] value;
     if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 24;
@@ -171,6 +171,9 @@ class hg_mgmt_cases;
       repeat ((lane + length + 12) / 8 + offset) @(negedge ctrl_vif.clk_tx);
       #(1000.0);
       ctrl_vif.rst_tx_n = 1'b0;
+      fork
+        env.check_tx_idle(1'b1);
+      join_none
       repeat (3 + round % 5) @(posedge ctrl_vif.clk_tx);
       @(negedge ctrl_vif.clk_tx);
       ctrl_vif.rst_tx_n = 1'b1;
@@ -179,7 +182,7 @@ class hg_mgmt_cases;
     end
     env.drain(100000000.0);
 
-    // copies cut on the wire end with an error character
+    // copies cut on the wire end in idle
     foreach (env.model.expects[i]) begin
       hg_expect outcome = env.model.expects[i];
       if (!outcome.reset_drop_allowed) continue;
@@ -190,9 +193,9 @@ class hg_mgmt_cases;
     foreach (env.monitors[port]) env.monitors[port].clear_violations();
     foreach (env.error_ended[i]) begin
       hg_frame frame = env.error_ended[i];
-      if (frame.egress == HostPort || frame.end_char == 8'hfe) continue;
-      not_error++;
-      if (not_error <= 5)
+      if (frame.egress == HostPort || frame.end_char == 8'h07) continue;
+      not_idle++;
+      if (not_idle <= 5)
         tb_error($sformatf(
                  "port %0d: frame cut by a transmit reset ended with control 0x%02x",
                  frame.egress,
@@ -212,14 +215,14 @@ class hg_mgmt_cases;
     tests.results = $sformatf(
         {
           "%0d transmit resets around the last word of port 1's frame (offsets -1, 0, +1 words), ",
-          "copies complete %0d, cut with an error character %0d, never started %0d, ",
-          "cut without an error character %0d"
+          "copies complete %0d, cut %0d, never started %0d, ",
+          "cut with another character %0d"
         },
         rounds,
         complete,
         cut,
         missing,
-        not_error
+        not_idle
     );
   endtask
 endclass

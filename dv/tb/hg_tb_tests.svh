@@ -697,6 +697,9 @@ class hg_tests;
     queue_traffic(20, 1000);
     #(4000000.0);
     ctrl_vif.rst_tx_n = 1'b0;
+    fork
+      env.check_tx_idle(1'b1);
+    join_none
     repeat (40) @(posedge ctrl_vif.clk_tx);
     @(negedge ctrl_vif.clk_tx);
     ctrl_vif.rst_tx_n = 1'b1;
@@ -713,8 +716,7 @@ class hg_tests;
         if (outcome.reset_drop_allowed && outcome.aborted != 0) cut++;
         if (outcome.reset_drop_allowed && (outcome.delivered | outcome.aborted) == 0) missing++;
       end
-      results = $sformatf("copies cut with an error character %0d, copies never started %0d", cut,
-                          missing);
+      results = $sformatf("copies cut %0d, copies never started %0d", cut, missing);
     end
     check_link_errors();
   endtask
