@@ -122,16 +122,24 @@ synchronously to its clock. The effects of each reset alone are:
        cycles, and then becomes ready. Counters, tables and configuration are
        back at their reset values.
    * - tx
-     - Every port's frame being transmitted is ended with an error character.
-       From the first transmit clock edge in reset to the third edge after
-       ``rst_tx_ni`` is released, every lane of every port carries the error
-       character. Frames that the egress ports dispatch while the transmitters
-       are in reset are discarded and counted as ``RESET_DROP``. Forwarding
-       resumes with the next frame after release.
+     - From the assertion of ``rst_tx_ni`` to the word launched at the third
+       rising transmit clock edge after its release, every lane of every port
+       carries idle (``xgmii_txc_o`` all ones). A frame being transmitted is
+       cut where the reset is asserted, and a receiver takes the idle inside
+       it as a coding error. A frame whose terminate character is on the pins
+       when the reset is asserted is counted as ``SENT``, although the reset
+       cuts that word. Frames that the egress ports dispatch while the
+       transmitters are in reset are discarded and counted as
+       ``RESET_DROP``. Forwarding resumes with the next frame after release.
    * - rx n
      - A frame that port n was receiving is dropped and counted as
        ``TRUNCATED``. Frames arriving on port n during the reset are lost.
        Other ports are not affected.
+
+In a two-state simulator that starts every flop at random, a reset
+synchronizer can start with its output low. The logic behind it then takes
+its reset values at the first clock edge of its domain after the assertion,
+and not at the assertion itself.
 
 No port accepts a transfer while the logic behind it is in reset or
 initializing. The first transfer in the first cycle after a reset ends is
@@ -198,8 +206,9 @@ the next frame has reached the transmitter before the previous one ends and is
 not held for a launch time, the gap is at most 15 bytes, and over any run of
 such gaps they exceed 12 bytes by at most 3 bytes in all, so their average is
 12 bytes. A frame that ends with an error (an uncorrectable
-buffer error, or a reset) has an error character (0xFE, control) in place of
-its remaining bytes, FCS and terminate, followed by idle.
+buffer error, or a core reset) has an error character (0xFE, control) in
+place of its remaining bytes, FCS and terminate, followed by idle. A transmit
+reset cuts a frame with idle instead (see Clocks, resets and initialization).
 
 When the transmit FIFO runs dry inside a frame, the transmitter puts the error
 character directly after the last byte it sent, followed by idle, and discards

@@ -31,6 +31,14 @@ and over any run of consecutive gaps the sum of 12 less each gap must not
 exceed 3. Each error names the port, the byte position on its XGMII and the
 rule.
 
+Every test also checks that every lane of every port carries idle while the
+transmit reset of power-up is held, from the first sample of the monitor up
+to the word launched at the third rising edge after the release. The
+transmit reset tests make the same check from 1 ps after each assertion. A
+frame cut by a transmit reset ends in idle, which the monitor counts as a
+coding error, so these tests clear the monitor's coding errors after the
+reset.
+
 The monitor cannot tell a transmitter that waits for a frame from one that
 has a frame ready, so the 15-byte maximum and the 12-byte mean are checked
 only in backlog windows, which a test declares on a port where its traffic
@@ -446,8 +454,8 @@ timing and edge tests run the check beside their own checks.
      - Transmit-domain resets timed to the word before, at and after the
        terminate of one port's frame while the other ports' frames are cut
        up to 137 words before their end, and frames dispatched during the
-       reset. Every copy ends with an error character, is never started or
-       is complete, and the counters agree (``RESET_DROP`` or ``SENT``).
+       reset. Every copy is complete, never started, or cut and followed by
+       idle, and the counters agree (``RESET_DROP`` or ``SENT``).
        Later frames are forwarded and the free and lost cell counts return
        to their idle values.
    * - ``sync_target``

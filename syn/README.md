@@ -135,13 +135,16 @@ current sources is not available (see Known issues in `README.md`).
 | `hg_queue_manager` | 325,824 | 1,088 | 342,083 | +186.7 | +2.2 |
 
 The hold figure of `hg_mac` is at flops that drive output ports directly.
+Its synthesis and layout figures are from the sources before the XGMII
+transmit pin register took the transmitter's reset, which changes the type
+of those flops but not the path from them to the pins.
 `hg_scrubber` and `hg_host_port` are synthesized only by their layouts.
 
 | `make pnr-unit UNIT=` | Parameters | Cells | Area (um2) | Nets, unrouted | Router DRC | Setup (ps) | Hold (ps) | Result |
 |---|---|---|---|---|---|---|---|---|
 | `hg_scrubber` | production | 827 | 100 | 938, 0 | 0 | +722.5 | +39.5 | pass |
 | `hg_host_port` | production | 1,149 | 143 | 1,212, 0 | 0 | +892.4 | +38.0 | pass |
-| `hg_mac` | production | 13,826 | 2,349 | 11,835, 0 | 0 | +885.5 | +10.3 | pass |
+| `hg_mac` | production | 13,826 | 2,349 | 11,835, 0 | 0 | +885.5 | +10.3 | pass, on the sources before the transmit pins took their reset |
 | `hg_time_base` | production | 18,461 | 2,519 | 17,851, 0 | 0 | +270.0 | +16.4 | pass |
 | `hg_reconfig` | production | 27,072 | 7,916 | 26,918, 0 | 0 | +175.7 | +15.0 | pass |
 | `hg_ingress_port` | production, port 0 |  |  |  |  |  |  | not run |
