@@ -507,3 +507,23 @@ and medium for a missed budget or target.
        every close lies on the grid (Integration cycles). Cover point
        ``hg_sync_cycles.c_mark_below_delay``.
      - Top-level test ``sync_mark_below_delay``.
+   * - R7-6
+     - The XGMII transmit pin register had no reset and took the error word
+       only at the first transmit clock edge in reset, so until then the pins
+       kept their last word, or random data at power-up. In simulation from a
+       random initial state, a transmit reset synchronizer that started low
+       gave the transmitters no falling edge, and they were cleared only at
+       that first edge. With ``TEST_SEED=7`` ports 0 and 2 took random data
+       at that edge, and every top-level test failed at 7.6 ns.
+     - medium
+     - The pin register is cleared to idle by the transmitter's asynchronous
+       reset, so the pins carry idle from the assertion of ``rst_tx_ni`` to
+       the third edge after its release. A frame cut by a transmit reset now
+       ends in idle and not in an error character (Clocks, resets and
+       initialization). A two-state simulation whose synchronizer starts low
+       still clears the pins only at the first edge, as specified there.
+     - Every top-level test checks idle on every lane while the power-up
+       transmit reset is held. ``reset_tx`` and ``reset_tx_last_beat`` check
+       it from 1 ps after each assertion. ``forwarding``, ``registers``,
+       ``sync_checks`` and ``tt_guard`` pass with ``TEST_SEED`` 2, 3, 5, 7
+       and 9.
