@@ -1267,9 +1267,12 @@ class hg_tests;
 
   // while both queues stay backlogged, each complete visit leaves a queue's byte count within
   // one maximum frame of its visits times its quantum
-  function void check_drr(int port, int quantum[2], int max_frame, output int visits[2],
-                          output longint unsigned bytes[2]);
+  function void check_drr(int port, int quantum[2], int max_frame, realtime admission_bound,
+                          output int visits[2], output longint unsigned bytes[2]);
     hg_expect order[$] = env.model.departures[port];
+    realtime starts[$] = env.model.departure_starts[port];
+    int counted[2] = '{0, 0};
+    longint unsigned sent[2] = '{0, 0};
     int first_seen[2] = '{-1, -1};
     int last_seen[2] = '{-1, -1};
     int start_index;
@@ -1297,21 +1300,43 @@ class hg_tests;
 
     for (int j = start_index; j < stop_index;) begin
       int queue = order[j].queue;
+      int next = -1;
+      bit backlogged = 1'b1;
       longint deviation;
       while (j < stop_index && order[j].queue == queue) begin
         bytes[queue] += order[j].out_bytes.size();
+        sent[queue] += order[j].out_bytes.size();
+        if (j > 0 && order[j-1].queue == queue && order[j].queued_at + admission_bound > starts[j-1])
+          backlogged = 1'b0;
         j++;
       end
-      visits[queue]++;
-      deviation = longint'(bytes[queue]) - longint'(visits[queue]) * quantum[queue];
-      if (deviation > max_frame || deviation < -max_frame)
+      counted[queue]++;
+
+      // Each frame is chosen after the start of the frame before it. A queue whose next frame
+      // was not surely queued by then may have become empty and lost its deficit, so only
+      // the upper bound applies to this visit and the count starts again after it.
+      for (int k = j; k < order.size(); k++) begin
+        if (order[k].queue == queue) begin
+          next = k;
+          break;
+        end
+      end
+      if (next < 0 || order[next].queued_at + admission_bound > starts[j-1]) backlogged = 1'b0;
+      deviation = longint'(sent[queue]) - longint'(counted[queue]) * quantum[queue];
+      if (deviation > max_frame || (backlogged && deviation < -max_frame))
         tb_error($sformatf(
                  "deficit round robin: BE%0d sent %0d bytes in %0d visits of quantum %0d",
                  queue,
-                 bytes[queue],
-                 visits[queue],
+                 sent[queue],
+                 counted[queue],
                  quantum[queue]
                  ));
+      if (backlogged) begin
+        visits[queue]++;
+      end else begin
+        sent[queue] = 0;
+        counted[queue] = 0;
+      end
     end
     if (visits[0] < 4 || visits[1] < 4)
       tb_error($sformatf(
@@ -1365,7 +1390,7 @@ class hg_tests;
         env.drivers[port].send(
             env.make_frame(stream_mac(120 + (port < 3 ? 1 : 0)), port, 60 + $urandom_range(940)));
     env.drain(400000000.0);
-    check_drr(7, quantum, 1000, visits, bytes);
+    check_drr(7, quantum, 1000, 400000.0, visits, bytes);
     finish_and_check(streams);
     results = $sformatf(
         {
