@@ -527,3 +527,16 @@ and medium for a missed budget or target.
        it from 1 ps after each assertion. ``forwarding``, ``registers``,
        ``sync_checks`` and ``tt_guard`` pass with ``TEST_SEED`` 2, 3, 5, 7
        and 9.
+   * - R7-7
+     - The deficit round robin check of ``class_order`` added up every visit
+       from the first one after both queues had sent, as if both queues
+       stayed backlogged from then on. With ``TEST_SEED`` 2, 3 and 7 a queue
+       ran empty in an early visit and lost its deficit, as specified, and
+       every later visit of that queue failed the check.
+     - medium
+     - None in the RTL. A visit whose frames or next frame were not surely
+       queued when they were chosen is held to the upper bound only, and the
+       count of its queue starts again after it. The check still fails the
+       test plan's planted fault M45 and a deficit that is not carried
+       across turns.
+     - Top-level test ``class_order`` with ``TEST_SEED`` 1, 2, 3, 5, 7 and 9.

@@ -135,7 +135,10 @@ timing and edge tests run the check beside their own checks.
        admission.
    * - ``class_order``
      - Strict priority of RC and BE classes and the deficit round robin
-       shares of BE1 and BE0.
+       shares of BE1 and BE0. A visit is held to within one frame of the
+       quantum only while its queue is surely backlogged, because a queue
+       that may have become empty has lost its deficit and starts its count
+       again.
    * - ``reset_core``, ``reset_tx``, ``reset_rx``
      - Each clock domain's reset alone in mid-traffic, frames before and
        after checked. After the core and receive resets a transfer is made in
