@@ -536,7 +536,6 @@ and medium for a missed budget or target.
      - medium
      - None in the RTL. A visit whose frames or next frame were not surely
        queued when they were chosen is held to the upper bound only, and the
-       count of its queue starts again after it. The check still fails the
-       test plan's planted fault M45 and a deficit that is not carried
-       across turns.
+       count of its queue starts again after it. The check still fails
+       mutant M45 and a deficit that is not carried across turns.
      - Top-level test ``class_order`` with ``TEST_SEED`` 1, 2, 3, 5, 7 and 9.
