@@ -173,10 +173,10 @@ passed in the last `make ci`. The longest took 4:23 of wall time (`formal-overla
 | Property | Result |
 |---|---|
 | Cell and reference-count conservation (buffer) | bounded, passes to depth 32; its covers are reached by step 31 |
-| A cuckoo move never hides a present key | bounded, passes to depth 28, the length of one insertion with a four-move path; covers reach a moved key looked up (step 12) and a four-move insertion (step 24) |
+| A cuckoo move never hides a present key | proved by k-induction at depth 4 from any consistent table, with invariants that tie the insertion engine's path to the table; covers reach a moved key looked up (step 12) and a four-move insertion (step 24) |
 | Epoch atomicity across ports, a pending commit always activates | proved by k-induction at depth 12, two ports |
-| No lower-class frame overlaps a TT slot | guard arithmetic proved by k-induction; the overlap property on one dispatcher with 8-entry tables bounded, passes to depth 28 in the general environment, to depth 32 in a narrowed one (one RC queue, a 1,024 ns cycle with two entries) and to depth 20 with the dispatcher's own invariants; the cover reaches a lower-class frame committed and ended on the wire ahead of an entry at step 31 |
-| Every admitted TT frame sent in its slot or counted late within one cycle | bounded, passes to depth 18 (slot pipeline) and depth 16 (slot pipeline and slot service, two streams) |
+| No lower-class frame overlaps a TT slot | guard arithmetic proved by k-induction; on one dispatcher with 8-entry tables, a guarded commit ends before the next entry and a sent TT frame resolves at its entry time, proved by k-induction at depth 10 with schedule stops allowed; the entry resolved next lies after the lower-class frames ahead of it, bounded, passes to depth 28 in the general environment and to depth 32 in a narrowed one (one RC queue, a 1,024 ns cycle with two entries); the dispatcher's own invariants bounded to depth 20; the cover reaches a lower-class frame committed and ended on the wire ahead of an entry at step 31 |
+| Every admitted TT frame sent in its slot or counted late within one cycle | proved by k-induction at depth 6 on the slot pipeline and slot service with two streams; the older harness of the slot pipeline alone bounded, passes to depth 18 |
 
 Each property also runs as concurrent SVA in every top-level test
 (`dv/tb/hg_tb_buffer_check.sv`, `hg_tb_cuckoo_check.sv`,
@@ -229,11 +229,11 @@ entries (`make gl-synth`).
 | Gate-level tests | The top-level testbench of `dv/tb` needs eight ports and is not run on a netlist. The reduced netlist runs only `make gl-reset` and `make gl-forwarding`, without delays. |
 | Hold at output ports | -26 ps in `hg_mac` (88 endpoints: `rx_count_gray_o`, `xgmii_txd_o`, `xgmii_txc_o`) on flops that drive an output port directly, after synthesis with ideal clocks. The output delays count from the clock's arrival at a flop of the unit, so in layout these ports need about 64 ps of path after their flop, which hold repair adds. |
 | Queue discard double fault | A multicast frame whose copies are discarded in two queues, by two independent uncorrectable queue link errors while it is queued on both, is counted by both discards. `LOST_CELLS` then reads up to that frame's cells too high while other frames are in use, and the admission charge of its ingress port and class up to as many cells too low. Both are exact again once the buffer drains. The limits are specified under Queue link errors and checked by `queue_ecc_double_fault`. |
-| Bounded proofs | Buffer conservation passes to depth 32, the cuckoo move check to depth 28 (one insertion with a four-move path), the TT overlap check to depth 28 in the general environment and to depth 32 in a narrowed one (whole scenario reached at step 31), the TT slot checks to depth 18 and 16. Only the guard arithmetic and the epoch properties are proved by k-induction. The overlap check failed its induction step from unreachable states in which the walker's cursor lags time by many cycles, abc pdr ran 10 minutes undecided, and the buffer, cuckoo and slot proofs would need invariants over their RAMs that are not written. Each `.sby` file gives its reason. |
-| Lower-class frames across a step | Frames committed while the cycle position is invalid after a step, a time set or a cycle length change are not guarded, so an entry up to about 7.4 us after the position becomes valid can start late (counted `LATE_LAUNCH`; a sync frame is then cut, as `sync_late_launch` shows). After a time set, or while the rate is corrected, the guard can be up to 1 ns stricter than its written rule (specified). |
-| Buffer refusals not predicted | The reference model does not predict which best-effort frames buffer admission refuses. Eight tests that overload BE class 0 on purpose (`buffer_exhaustion`, `tt_accuracy`, `servo_step_schedule`, `reconfig_target`, `reconfig_corners`, `reconfig_jumbo_commit`, `schedule_start` and `sync_reconfig`) accept a refusal, counted as `BUFFER`, only for the (ingress port, BE0) pairs that the share rule lets reach their share. TT, RC and sync frames are never accepted as refused. Port 0 in `servo_step_schedule` and `reconfig_corners` is allowed on a worst-case bound that the traffic does not reach (about 200 and 120 cells held against 516), so a BE0 frame wrongly refused there would go unnoticed. |
-| Power-up on other seeds | With `TEST_SEED=7` every test fails at its first transmit clock edge (`forwarding`, `sync_checks` and `sync_mark_below_delay` were run), because ports 0 and 2 show random data for one cycle at 7.6 ns. The random initial state of a reset synchronizer can start its output low, so the asynchronous reset below it sees no falling edge in simulation and clears the transmitter's state only at that first edge, while the pin register, which has no reset, still takes the random state. A level-sensitive reset in silicon clears that state before the first edge. `make test` and `make ci` run seed 1. |
-| Collection number after a step | The sync environment predicts `SYNC_COLLECTION` from a time read about 5 us after a close. That matches the specification only while no close point lies between the read and the mark, so it would be wrong after a step back of about 5.6 us up to D or a step forward from L - D up to about L - 5.6 us. No test makes such a step, and `sync_negative_step` predicts the number from the mark. The next collection in `sync_negative_step`, the close time in the servo tests and the first idle close in `sync_reconfig` are still worked out for times of at least D, which these tests, running near 7 s, always have. The end-of-test prediction of the synchronization counters in the sync tests takes the next close from a time read after the last judged close in the same way. Those tests end within one close of the last judged one, so a run of empty closes is predicted at length only in `sync_settings` (five). |
+| Bounded proofs | Buffer conservation passes to depth 32, the overlap check that the entry resolved next lies after the lower-class frames ahead of it to depth 28 (32 in a narrowed environment), the dispatcher's own invariants to depth 20 and `hg_slots.sby` to depth 18. The guard arithmetic, the epoch properties, the cuckoo move check, the slot outcome checks and the overlap checks on guarded commits and sent TT frames are proved by k-induction. The resolution check and the dispatcher's invariants cannot be proved in a harness that bounds neither the slot answer nor the egress port's acceptance: an entry held about 2^31 ns behind a scrub discard reaches the 32-bit compare with a wrapped time, and with the egress port always ready the wire projection can run ahead of time without bound. The buffer proof would need invariants over its linked free lists, which are not written. The proofs read the RTL with `SYNTHESIS` defined, so the RTL's own concurrent `HG_ASSERT` properties are checked only in simulation, and only the `HG_INVARIANT` forms and the harness assertions are proved. Each `.sby` file gives its reason. |
+| Lower-class frames across a step | A lower-class frame committed before a step, a time set or a cycle length change was guarded against the old timeline and keeps its place on the wire, so an entry due within about 7.4 us of that instant can still start late (counted `LATE_LAUNCH`; a sync frame is then cut, as `sync_late_launch` shows). Frames committed after it wait until the seek ends and are guarded (`step_guard`), and entries 12,288 ns or more after the position is valid again are on time. After a time set, or while the rate is corrected, the guard can be up to 1 ns stricter than its written rule (specified). |
+| Buffer refusals judged within bounds | The reference model judges every frame that buffer admission may refuse in the nine tests that overload BE0 on purpose, against a high and a low bound of the cells charged to its ingress port and class and to the shared pool. The cycles of the decision and of the release are not visible at the XGMII, so frames between the bounds may go either way. Each test prints how many there are, for example 6,361 of 18,895 in `tt_accuracy` and 245 of 280 in `buffer_exhaustion`, where no frame is bound to be refused. The low bound releases a copy's cells 400 ns before its start at the XGMII, the earliest its egress port can have read its last cell. |
+| Power-up on other seeds | The XGMII transmit pin register takes the transmitter's asynchronous reset and drives idle. In silicon the pins are idle from the assertion of `rst_tx_ni`. In a two-state simulation whose reset synchronizer starts low they are idle from the first transmit clock edge, because no falling edge reaches the flops below it, and core-domain outputs likewise reach their reset values at the first core clock edge. `forwarding`, `registers`, `sync_checks` and `tt_guard` pass with `TEST_SEED` 2, 3, 5, 7 and 9, and every top-level test passed with seed 7 before `step_guard` and `sync_step_collections` were added. `make test` and `make ci` run seed 1. A frame whose terminate word is on the pins when the transmit reset asserts is counted `SENT` although the word is cut (specified), and the reference model does not follow that rule, because no test resets in the first half of that cycle. |
+| Synchronization closes in the tests | The sync environment takes every close point and `SYNC_COLLECTION` from the marks of the test's enables, sets and judged steps, for a mark below D and a step of any size (`sync_step_collections` steps back by 12 us and forward by 32 us with D = 30 us, and judges closes at D after sets to 2 us and 1 us). A step is assumed to take effect 39 core cycles after its close. No test makes a step back of D or more, and the specification does not say what a step back below time 0 does. `tt_late_full_empty`, `reconfig_corners` and `reconfig_refusals` follow the closes but do not check `SYNC_COLLECTION`. |
 | Transmit gap maximum | The maximum gap of 15 bytes and the mean of 12 bytes apply only while the next frame is ready, which the monitor cannot see at the XGMII. They are checked inside windows that `throughput_random`, `throughput_mix`, their long versions and `buffer_exhaustion` declare while their queues are backlogged. The line-rate tests declare none, because each egress port there is fed at no more than its own rate. |
 | Late entries more than a cycle behind | An entry handled more than one cluster cycle after its time gets a launch time a whole number of cycles after its entry time. The frame still leaves at once and is counted late. |
 | Cycle timing not all observable | `reconfig_races` and `cycle_timing` test at exact core cycles the commit point, the stream write window, the end of the retire interval, the step hold (h + 1 and h + 2), a held time set applied in b + 11, the controller's epoch flip in b + 3 (read back in b + 4 and b + 5) and the end of the entry write window. The consumers' view of the flip in b + 5 is not tested, because the flip leaves the bank of every cycle unchanged and shows nowhere outside `hg_top`. The first cycle of the entry write window (s - 1) is not tested either, because the schedule block serves one access at a time, so no later access can reach that cycle. |
