@@ -17,7 +17,8 @@ TESTS := forwarding registers buffer_exhaustion throughput_random throughput_mix
 	cycle_timing sync_reconfig cycle_one_second tt_window_edges sync_eight_masters sync_lost_step time_increment \
 	sync_negative_step \
 	arrival_rx_reset reset_tx_first_cycle servo_step_schedule \
-	high_words counter_carry sync_mark_below_delay
+	high_words counter_carry sync_mark_below_delay \
+	register_access admission_limits
 
 # about 17 and 8 CPU minutes, so they run by make test-long and not by make test
 LONG_TESTS := throughput_random_long throughput_mix_long

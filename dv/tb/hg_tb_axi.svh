@@ -38,7 +38,7 @@ class hg_axil_bfm;
   endtask
 
   task write_order(bit [15:0] address, bit [31:0] data, hg_axil_order_e order,
-                   output bit [1:0] resp);
+                   output bit [1:0] resp, input bit [3:0] strobe = 4'hf);
     bit address_done = 1'b0;
     bit data_done = 1'b0;
     int unsigned waited = 0;
@@ -47,7 +47,7 @@ class hg_axil_bfm;
     @(negedge vif.clk);
     vif.awaddr  = address;
     vif.wdata   = data;
-    vif.wstrb   = 4'hf;
+    vif.wstrb   = strobe;
     vif.awvalid = order != DataBeforeAddress;
     vif.wvalid  = order != AddressBeforeData;
     while (!(address_done && data_done)) begin

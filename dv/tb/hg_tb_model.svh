@@ -87,6 +87,12 @@ class hg_model;
   // buffer_may_drop is set, every pair while it is empty
   bit                    buffer_drop_pairs[int];
 
+  // buffer admission followed cell by cell for some pairs (16 p + class), while the test
+  // keeps every frame of those pairs inside the switch
+  int unsigned           share_reserved[int];
+  int unsigned           share_threshold[int];
+  int unsigned           share_charge[int];
+
   // frames that may see either record of one stream: those starting up to either_until
   int                    either_stream                                        = -1;
   realtime               either_until;
@@ -353,9 +359,11 @@ class hg_model;
         rc_busy[outcome.stream] = 1'b1;
       end
     end else begin
-      real margin;
+      real margin = 0.0;
       refill(ingress, end_ns + admission_latency_ns);
-      margin = real'(be_rate[active_bank][ingress]) / 65536.0 * 200.0 + 2.0;
+      // a bucket that never refills holds whole bytes, so its verdict is exact
+      if (be_rate[active_bank][ingress] != 0)
+        margin = real'(be_rate[active_bank][ingress]) / 65536.0 * 200.0 + 2.0;
       if (be_enable[active_bank][ingress] && bucket[ingress] < real'(data.size()) - margin) begin
         outcome.allowed = 16'(1 << ReasonBeRate) | frame.allow_extra;
         return;
@@ -365,6 +373,11 @@ class hg_model;
       bucket[ingress] -= real'(data.size());
     end
 
+    if (share_reserved.exists(16 * ingress + record.class_code)
+        && !share_grant(16 * ingress + record.class_code, (data.size() + 63) / 64)) begin
+      outcome.allowed = 16'(1 << ReasonBuffer) | frame.allow_extra;
+      return;
+    end
     if (buffer_may_refuse(ingress, record.class_code)) outcome.allowed |= 16'(1 << ReasonBuffer);
     outcome.abort_allowed = abort_allowed || reset_drop_allowed || underrun_allowed;
     outcome.underrun_allowed = underrun_allowed;
@@ -379,6 +392,30 @@ class hg_model;
       if (record.port_mask[port] && !(tt != null && tt.lower_dropped(outcome, port)))
         lists[list_key(port, ingress, outcome.queue)].push_back(outcome);
     end
+  endfunction
+
+  function void follow_share(int ingress, int class_code, int unsigned reserved,
+                            int unsigned threshold);
+    share_reserved[16*ingress+class_code] = reserved;
+    share_threshold[16*ingress+class_code] = threshold;
+    share_charge[16*ingress+class_code] = 0;
+  endfunction
+
+  // every followed frame has left the switch
+  function void release_shares();
+    foreach (share_charge[pair]) share_charge[pair] = 0;
+  endfunction
+
+  // A refused cell ends the frame, and the cells it already holds return.
+  function bit share_grant(int pair, int cells);
+    int unsigned used = share_charge[pair];
+    repeat (cells) begin
+      if (used >= share_reserved[pair] && used - share_reserved[pair] >= share_threshold[pair])
+        return 1'b0;
+      used++;
+    end
+    share_charge[pair] = used;
+    return 1'b1;
   endfunction
 
   function bit buffer_may_refuse(int ingress, int class_code);

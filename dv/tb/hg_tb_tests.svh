@@ -2228,6 +2228,10 @@ class hg_test_runner;
         hg_count_tests counts = new(tests);
         counts.run(name);
       end
+      "register_access", "admission_limits": begin
+        hg_limit_tests limits = new(tests);
+        limits.run(name);
+      end
       default: tb_error($sformatf("unknown test %s", name));
     endcase
     report(name, tests);
