@@ -652,6 +652,47 @@ timing and edge tests run the check beside their own checks.
        eight frames 1 us apart cross the carry. A new read then gives a high
        word of 1 and the model's continuous time within 5 ns. Every frame and
        counter is then compared with the model.
+   * - ``register_access``
+     - Every register of the main map, the schedule block and the
+       synchronization block is read at reset, again after refused writes
+       and again after the field writes, and must hold its reset value.
+       Offsets between and beyond the listed registers read zero with SLVERR
+       and refuse writes, and a write to a read-only register is refused and
+       changes nothing. Every read-write register is written with all ones
+       (``CYCLE_LEN`` with 10^9 ns in its field) and must read back its
+       fields alone. ``TABLE_LENGTH`` takes 1,024 and refuses 1,025 and
+       2,047 without setting ``WRITE_REFUSED``. Byte strobes are checked on
+       read-write registers, whole-word writes in the synchronization block,
+       the two low address bits, and unstrobed bytes of ``IRQ_STATUS``,
+       ``TBL_COMMAND`` and ``CNT_SELECT``, which count as zero. A command
+       write without ``wstrb[0]`` and table command codes 5 to 7 start
+       nothing. ``irq_o`` is checked against ``IRQ_ENABLE``, and a
+       ``TBL_COMMAND`` written 2 to 9 cycles behind a ``STREAM_WRITE`` must be
+       refused with SLVERR exactly while the write keeps the table busy.
+       ``CNT_SELECT`` refuses row 144 of the ingress and egress blocks and
+       block 3, keeping its last copy, and takes row 143 and stream 4,095.
+       With the schedule started, a ``STREAM_WRITE`` to the active bank
+       returns ``LOCKED`` with its stream, sets ``TBL_DONE`` and
+       ``WRITE_REFUSED`` and leaves the record and ``TBL_RES_*`` unchanged,
+       and refused ``BE_RATE`` and ``BE_BURST`` writes each set
+       ``WRITE_REFUSED`` and change nothing.
+   * - ``admission_limits``
+     - Buffer admission and the BE bucket at their exact limits. The host
+       output is stalled behind a 600-byte frame, longer than its 512-byte
+       window, so no frame to the host frees a cell. Port 1, with a BE0
+       share of 2 reserved and 12 shared cells, fills its 14 cells. A 2-cell
+       frame that finds one cell left is refused as ``BUFFER`` and returns
+       its cell, and the next 1-cell frame is taken. Port 2, with 3 reserved
+       cells and a threshold of 0, takes exactly 3 cells. The bucket of
+       port 1 (rate 0, burst 1,060 bytes) is charged by the frames that
+       buffer admission refuses, so the frames after them are refused as
+       ``BE_RATE``, and the bucket of port 3 (burst 199 bytes) refuses a
+       200-byte frame and takes a 199-byte one. Host frames of 9,213
+       (``OVERSIZE`` with 9,212 bytes counted), 9,212, 59 and 18 bytes go to
+       port 5. ``FREE_CELLS`` must read 8,192 less the held cells during the
+       stall and 8,192 after it, and ``FREE_CELLS_MIN`` must clear on a write
+       without strobes. A second stall finds every charge returned. The
+       model follows the charge of both ports cell by cell.
 
 Unit testbenches and proofs
 ---------------------------

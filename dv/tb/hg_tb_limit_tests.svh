@@ -379,6 +379,77 @@ class hg_limit_tests;
     expect_read(RegTblResCtrl, 32'h000c_0031, "TBL_RES_CTRL after refused table commands");
   endtask
 
+  // A second command is written at growing distances behind a STREAM_WRITE. It
+  // is a LOOKUP of a missing key, so a command that was taken ends NOT_FOUND.
+  task check_table_busy(output int refused);
+    hg_stream_rec_t record = '{default: 0};
+    bit [15:0] addresses[$] = '{RegTblCommand, RegTblCommand};
+    bit [31:0] values[$] = '{32'(TblStreamWrite) | 32'(1 << 8), 32'(TblLookup)};
+    bit [1:0] responses[$];
+    int accepted[$];
+    int answered[$];
+    bit [31:0] status;
+    refused = 0;
+    record.valid = 1'b1;
+    record.class_code = 5;
+    record.port_mask = 9'h080;
+    record.max_len = 9216;
+    env.api.write_key_args(stream_mac(4002), 12'd1);
+    env.bus.write(RegTblStream, 32'd4002);
+    env.bus.write(RegTblRecCtrl, 32'h0080_0051);
+    env.bus.write(RegTblRecMaxLen, 32'd9216);
+    env.bus.write(RegTblRecWindowOpen, 32'h0);
+    env.bus.write(RegTblRecWindowClose, 32'h0);
+    env.bus.write(RegTblRecRcInterval, 32'h0);
+    env.bus.write(RegTblRecRcJitter, 32'h0);
+    for (int gap = 0; gap < 8; gap++) begin
+      int distance;
+      bit busy;
+      int offsets[$] = '{0, gap};
+      env.bus.write_timed(addresses, values, offsets, responses, accepted, answered);
+      distance = answered[1] - answered[0];
+      busy = distance >= StreamWriteFirst && distance <= StreamWriteLast;
+      wait_table_idle();
+      env.bus.read(RegTblStatus, status);
+      checks++;
+      if (responses[0] != 2'b00 || responses[1] != (busy ? 2'b10 : 2'b00)
+          || status[6:4] != (busy ? 3'(TblOk) : 3'(TblNotFound)))
+        tb_error($sformatf(
+                 "TBL_COMMAND %0d cycles after a STREAM_WRITE: responses %0d and %0d, TBL_STATUS 0x%08x, the table %s",
+                 distance,
+                 responses[0],
+                 responses[1],
+                 status,
+                 busy ? "busy" : "idle"
+                 ));
+      if (busy) refused++;
+    end
+    env.model.streams[1][4002] = record;
+    if (refused == 0) tb_error("no TBL_COMMAND write met a busy table");
+  endtask
+
+  // irq_o follows the enabled status bits
+  task check_irq_enable();
+    env.bus.write(RegIrqStatus, 32'hffff_ffff);
+    env.bus.write(RegIrqEnable, 32'h0001_fbff);
+    env.bus.write(RegTblStream, 32'd4000);
+    env.bus.write(RegTblCommand, 32'(TblStreamRead));
+    wait_table_idle();
+    expect_read(RegIrqStatus, 32'h0000_0400, "IRQ_STATUS with TBL_DONE not enabled");
+    repeat (2) @(posedge ctrl_vif.clk_core);
+    checks++;
+    if (env.ctrl_irq()) tb_error("irq_o high with only a disabled status bit set");
+    env.bus.write(RegIrqEnable, 32'h0000_0400);
+    repeat (2) @(posedge ctrl_vif.clk_core);
+    checks++;
+    if (!env.ctrl_irq()) tb_error("irq_o low after TBL_DONE was enabled");
+    env.bus.write(RegIrqEnable, 32'h0);
+    repeat (2) @(posedge ctrl_vif.clk_core);
+    checks++;
+    if (env.ctrl_irq()) tb_error("irq_o high after every enable bit was cleared");
+    env.bus.write(RegIrqStatus, 32'hffff_ffff);
+  endtask
+
   // a row out of range is refused and the last copy stays
   task check_counter_select(int frames);
     expect_write(RegCntSelect, 32'h0002_0020, 2'b00, "CNT_SELECT stream 32");
@@ -458,6 +529,7 @@ class hg_limit_tests;
 
   task run_register_access();
     int frames = 3;
+    int busy_refusals;
     build_map();
     sweep_reset_values("at reset");
     check_unmapped();
@@ -467,6 +539,8 @@ class hg_limit_tests;
     check_strobes();
     sweep_reset_values("after the field and strobe writes");
     check_command_strobes();
+    check_irq_enable();
+    check_table_busy(busy_refusals);
 
     env.api.add_stream(stream_mac(300), 12'd1, 300, 0, 9'h002);
     for (int i = 0; i < frames; i++)
@@ -474,8 +548,9 @@ class hg_limit_tests;
     env.drain(20000000.0);
     check_counter_select(frames);
     check_bank_lock();
-    tests.finish_and_check('{300, 4000, 4001});
-    tests.results = $sformatf("%0d register checks over %0d registers", checks, registers.size());
+    tests.finish_and_check('{300, 4000, 4001, 4002});
+    tests.results = $sformatf("%0d register checks over %0d registers, %0d table commands refused as busy",
+                              checks, registers.size(), busy_refusals);
   endtask
 
   // frames of one port each, far enough apart that every refused frame has
@@ -504,6 +579,7 @@ class hg_limit_tests;
   // The host output is stalled behind a 600-byte frame, longer than its
   // 512-byte window, so no frame to the host leaves or frees a cell.
   task run_admission_limits();
+    bit [31:0] value;
     int refused_buffer;
     int refused_rate;
     env.api.add_stream(stream_mac(310), 12'd1, 310, 0, 9'h100);
@@ -528,6 +604,13 @@ class hg_limit_tests;
     env.drain(50000000.0);
     env.model.release_shares();
     expect_held_cells("after the host output took its frames");
+
+    // the low-water mark clears on a write without strobes
+    env.bus.read(RegFreeCellsMin, value);
+    checks++;
+    if (value >= BufferCells) tb_error($sformatf("FREE_CELLS_MIN %0d after the stall", value));
+    expect_write(RegFreeCellsMin, 32'h0, 2'b00, "FREE_CELLS_MIN without strobes", 4'b0000);
+    expect_read(RegFreeCellsMin, BufferCells, "FREE_CELLS_MIN after a write without strobes");
 
     // the charges came back with the frames
     env.api.set_be_rate(0, 1, 1'b0, 0, 16384);
