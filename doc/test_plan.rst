@@ -675,7 +675,9 @@ timing and edge tests run the check beside their own checks.
        returns ``LOCKED`` with its stream, sets ``TBL_DONE`` and
        ``WRITE_REFUSED`` and leaves the record and ``TBL_RES_*`` unchanged,
        and refused ``BE_RATE`` and ``BE_BURST`` writes each set
-       ``WRITE_REFUSED`` and change nothing.
+       ``WRITE_REFUSED`` and change nothing. Last, a BE0 quantum of zero on
+       port 7 must count as 1,518 bytes against a BE1 quantum of 3,036,
+       checked as in ``class_order``.
    * - ``admission_limits``
      - Buffer admission and the BE bucket at their exact limits. The host
        output is stalled behind a 600-byte frame, longer than its 512-byte
@@ -691,8 +693,14 @@ timing and edge tests run the check beside their own checks.
        (``OVERSIZE`` with 9,212 bytes counted), 9,212, 59 and 18 bytes go to
        port 5. ``FREE_CELLS`` must read 8,192 less the held cells during the
        stall and 8,192 after it, and ``FREE_CELLS_MIN`` must clear on a write
-       without strobes. A second stall finds every charge returned. The
-       model follows the charge of both ports cell by cell.
+       without strobes. A second stall finds every charge returned. A third
+       stall runs with 7,858 cells reserved for the TT class of the host port,
+       which leaves a shared pool of 20 cells. Ports 1 and 2 empty the pool,
+       and port 3 still gets its 4 reserved cells and no more. The model
+       follows the charge of each port and the pool cell by cell. Last, the
+       BE buckets of port 6 in banks 0 and 1 (rate 0, bursts of 200 and
+       1,000 bytes) are used in turn by changing ``ACTIVE_BANK`` while the
+       schedule is stopped, and each bank must keep its own bucket.
 
 Unit testbenches and proofs
 ---------------------------

@@ -155,8 +155,8 @@ class hg_api;
     model.be_burst[bank][port] = burst;
     model.be_rate[bank][port] = rate;
     model.be_enable[bank][port] = enable;
-    model.bucket[port] = real'(burst);
-    model.bucket_ns[port] = model.ns_at($realtime);
+    model.bucket[bank][port] = real'(burst);
+    model.bucket_ns[bank][port] = model.ns_at($realtime);
   endtask
 
   task set_share(int port, int class_code, int unsigned reserved, int unsigned threshold);

@@ -527,6 +527,26 @@ class hg_limit_tests;
     env.bus.write(RegControl, 32'h0);
   endtask
 
+  // A quantum of zero counts as 1,518 bytes, so BE1 at 3,036 bytes gets twice
+  // the share of BE0.
+  task check_zero_quantum();
+    int quantum[2] = '{1518, 3036};
+    int visits[2];
+    longint unsigned bytes[2];
+    env.api.add_stream(stream_mac(301), 12'd1, 301, 0, 9'h080);
+    env.api.add_stream(stream_mac(302), 12'd1, 302, 1, 9'h080);
+    expect_write(reg_drr_quantum(7), 32'h0bdc_0000, 2'b00, "DRR_QUANTUM with a BE0 quantum of zero");
+    env.model.record_departures = 1'b1;
+    for (int port = 0; port < 6; port++)
+      for (int i = 0; i < 40; i++)
+        env.drivers[port].send(env.make_frame(stream_mac(port < 3 ? 302 : 301), port,
+                                              60 + $urandom_range(940)));
+    env.drain(400000000.0);
+    tests.check_drr(7, quantum, 1000, visits, bytes);
+    env.model.record_departures = 1'b0;
+    env.bus.write(reg_drr_quantum(7), 32'h05ee_05ee);
+  endtask
+
   task run_register_access();
     int frames = 3;
     int busy_refusals;
@@ -548,7 +568,8 @@ class hg_limit_tests;
     env.drain(20000000.0);
     check_counter_select(frames);
     check_bank_lock();
-    tests.finish_and_check('{300, 4000, 4001, 4002});
+    check_zero_quantum();
+    tests.finish_and_check('{300, 301, 302, 4000, 4001, 4002});
     tests.results = $sformatf("%0d register checks over %0d registers, %0d table commands refused as busy",
                               checks, registers.size(), busy_refusals);
   endtask
@@ -574,6 +595,35 @@ class hg_limit_tests;
     if (value != 32'(BufferCells - held))
       tb_error($sformatf("FREE_CELLS %0d %s, expected %0d with %0d cells held", value, when,
                          BufferCells - held, held));
+  endtask
+
+  task select_bank(int bank);
+    env.bus.write(RegControl, 32'(bank << 1));
+    env.model.active_bank = bank;
+    expect_read(RegControl, 32'(bank << 1), "CONTROL after a bank change while stopped");
+  endtask
+
+  task send_in_bank(int bank, int lengths[$]);
+    select_bank(bank);
+    send_spaced(6, 315, lengths, $realtime + 1000000.0);
+    env.drain(50000000.0);
+  endtask
+
+  task check_bank_buckets();
+    hg_stream_rec_t record = '{default: 0};
+    int code;
+    env.api.add_stream(stream_mac(315), 12'd1, 315, 0, 9'h080);
+    record = env.model.streams[0][315];
+    env.api.write_stream(1, 315, record, code);
+    env.api.set_be_rate(0, 6, 1'b1, 0, 200);
+    env.api.set_be_rate(1, 6, 1'b1, 0, 1000);
+    send_in_bank(0, '{150});
+    send_in_bank(1, '{100});
+    send_in_bank(0, '{60});
+    send_in_bank(1, '{800, 101, 100});
+    select_bank(0);
+    env.api.set_be_rate(0, 6, 1'b0, 0, 16384);
+    env.api.set_be_rate(1, 6, 1'b0, 0, 16384);
   endtask
 
   // The host output is stalled behind a 600-byte frame, longer than its
@@ -622,7 +672,35 @@ class hg_limit_tests;
     env.drain(50000000.0);
     env.model.release_shares();
 
-    tests.finish_and_check('{310, 311, 312, 313});
+    // With 7,858 cells reserved for the TT class of the host port, 2 and 0 for
+    // the BE0 class of ports 1 and 2 and 4 for every other pair, the shared pool
+    // holds 20 cells, which ports 1 and 2 empty. Port 3 then still gets its own
+    // 4 reserved cells.
+    env.api.add_stream(stream_mac(314), 12'd1, 314, 0, 9'h100);
+    env.api.set_be_rate(0, 3, 1'b0, 0, 16384);
+    env.api.set_share(HostPort, ClassTt, 7858, 512);
+    env.api.set_share(1, 0, 2, 512);
+    env.api.set_share(2, 0, 0, 512);
+    env.model.follow_share(1, 0, 2, 512);
+    env.model.follow_share(2, 0, 0, 512);
+    env.model.follow_share(3, 0, 4, 512);
+    env.model.share_pool = BufferCells - 78 * 4 - 2 - 0 - 7858;
+    env.host_monitor.ready_percent = 0;
+    send_spaced(1, 310, '{600, 100, 60}, $realtime + 1000000.0);
+    send_spaced(2, 311, '{600, 60}, $realtime + 2500000.0);
+    send_spaced(3, 314, '{60, 60, 60, 60, 60}, $realtime + 8500000.0);
+    expect_held_cells("with the shared pool empty");
+    env.host_monitor.ready_percent = 100;
+    env.drain(50000000.0);
+    env.model.release_shares();
+    env.model.share_pool = -1;
+    env.api.set_share(HostPort, ClassTt, 4, 512);
+    expect_held_cells("after the pool came back");
+
+    // each bank keeps its own bucket across changes of the active bank
+    check_bank_buckets();
+
+    tests.finish_and_check('{310, 311, 312, 313, 314, 315});
     refused_buffer = env.model.count_final(ReasonBuffer);
     refused_rate = env.model.count_final(ReasonBeRate);
     tests.results = $sformatf(
@@ -632,8 +710,8 @@ class hg_limit_tests;
         env.model.count_final(ReasonOversize),
         env.model.count_final(ReasonForwarded)
     );
-    if (refused_buffer != 7 || refused_rate != 4)
-      tb_error($sformatf("the model refused %0d and %0d frames, the stimulus is built for 7 and 4",
+    if (refused_buffer != 10 || refused_rate != 6)
+      tb_error($sformatf("the model refused %0d and %0d frames, the stimulus is built for 10 and 6",
                          refused_buffer, refused_rate));
   endtask
 endclass

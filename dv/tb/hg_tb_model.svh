@@ -60,9 +60,9 @@ class hg_model;
   bit                    be_enable            [       2]          [AllPorts];
   int unsigned           be_burst             [       2]          [AllPorts];
 
-  // dynamic state
-  real                   bucket               [AllPorts];
-  real                   bucket_ns            [AllPorts];
+  // dynamic state, with a BE bucket per bank and port
+  real                   bucket               [       2]          [AllPorts];
+  real                   bucket_ns            [       2]          [AllPorts];
   bit                    rc_busy              [ Streams];
   bit             [31:0] rc_next              [ Streams];
 
@@ -92,6 +92,8 @@ class hg_model;
   int unsigned           share_reserved[int];
   int unsigned           share_threshold[int];
   int unsigned           share_charge[int];
+  int                    share_pool                                           = -1;
+  int                    share_pool_used;
 
   // frames that may see either record of one stream: those starting up to either_until
   int                    either_stream                                        = -1;
@@ -142,9 +144,9 @@ class hg_model;
   endfunction
 
   function void reset_state();
-    foreach (bucket[p]) begin
-      bucket[p] = 16384.0;
-      bucket_ns[p] = 0.0;
+    foreach (bucket[b, p]) begin
+      bucket[b][p] = 16384.0;
+      bucket_ns[b][p] = 0.0;
     end
     foreach (rc_busy[s]) rc_busy[s] = 1'b0;
   endfunction
@@ -227,14 +229,18 @@ class hg_model;
     return egress * 256 + ingress * 16 + queue;
   endfunction
 
+  // The bucket of the bank that is not active is taken to refill at its own
+  // rate as well, which the specification leaves open.
   function void refill(int port, real now_ns);
     int bank = active_bank;
-    if (!be_enable[bank][port]) bucket[port] = real'(be_burst[bank][port]);
+    if (!be_enable[bank][port]) bucket[bank][port] = real'(be_burst[bank][port]);
     else begin
-      bucket[port] += (now_ns - bucket_ns[port]) / ns_per_cycle * real'(be_rate[bank][port]) / 65536.0;
-      if (bucket[port] > real'(be_burst[bank][port])) bucket[port] = real'(be_burst[bank][port]);
+      bucket[bank][port] += (now_ns - bucket_ns[bank][port]) / ns_per_cycle
+          * real'(be_rate[bank][port]) / 65536.0;
+      if (bucket[bank][port] > real'(be_burst[bank][port]))
+        bucket[bank][port] = real'(be_burst[bank][port]);
     end
-    bucket_ns[port] = now_ns;
+    bucket_ns[bank][port] = now_ns;
   endfunction
 
   // the host port pads, xgmii frames carry their receive status
@@ -364,13 +370,15 @@ class hg_model;
       // a bucket that never refills holds whole bytes, so its verdict is exact
       if (be_rate[active_bank][ingress] != 0)
         margin = real'(be_rate[active_bank][ingress]) / 65536.0 * 200.0 + 2.0;
-      if (be_enable[active_bank][ingress] && bucket[ingress] < real'(data.size()) - margin) begin
+      if (be_enable[active_bank][ingress]
+          && bucket[active_bank][ingress] < real'(data.size()) - margin) begin
         outcome.allowed = 16'(1 << ReasonBeRate) | frame.allow_extra;
         return;
       end
-      if (be_enable[active_bank][ingress] && bucket[ingress] < real'(data.size()) + margin)
+      if (be_enable[active_bank][ingress]
+          && bucket[active_bank][ingress] < real'(data.size()) + margin)
         outcome.allowed |= 16'(1 << ReasonBeRate);
-      bucket[ingress] -= real'(data.size());
+      bucket[active_bank][ingress] -= real'(data.size());
     end
 
     if (share_reserved.exists(16 * ingress + record.class_code)
@@ -404,17 +412,24 @@ class hg_model;
   // every followed frame has left the switch
   function void release_shares();
     foreach (share_charge[pair]) share_charge[pair] = 0;
+    share_pool_used = 0;
   endfunction
 
-  // A refused cell ends the frame, and the cells it already holds return.
+  // A refused cell ends the frame, and the cells it already holds return. The
+  // shared pool is followed too when the test sets its size.
   function bit share_grant(int pair, int cells);
     int unsigned used = share_charge[pair];
+    int pool_used = share_pool_used;
     repeat (cells) begin
-      if (used >= share_reserved[pair] && used - share_reserved[pair] >= share_threshold[pair])
-        return 1'b0;
+      if (used >= share_reserved[pair]) begin
+        if (used - share_reserved[pair] >= share_threshold[pair]) return 1'b0;
+        if (share_pool >= 0 && pool_used >= share_pool) return 1'b0;
+        pool_used++;
+      end
       used++;
     end
     share_charge[pair] = used;
+    share_pool_used = pool_used;
     return 1'b1;
   endfunction
 
