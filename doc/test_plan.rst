@@ -669,6 +669,12 @@ timing and edge tests run the check beside their own checks.
        nothing. ``irq_o`` is checked against ``IRQ_ENABLE``, and a
        ``TBL_COMMAND`` written 2 to 9 cycles behind a ``STREAM_WRITE`` must be
        refused with SLVERR exactly while the write keeps the table busy.
+       Reads placed in the cycles s to s + 5 of a ``STREAM_WRITE`` performed
+       in s must find ``TBL_STATUS.BUSY`` and ``STATUS.TBL_BUSY`` set in
+       s + 1 to s + 3 alone, and a read performed in the cycle of a write
+       returns the value held before it. A read and a write of
+       ``SYNC_WINDOW`` offered in the same cycle are served write first after
+       a read, and read first after a write to either block.
        ``CNT_SELECT`` refuses row 144 of the ingress and egress blocks and
        block 3, keeping its last copy, and takes row 143 and stream 4,095.
        With the schedule started, a ``STREAM_WRITE`` to the active bank

@@ -428,6 +428,93 @@ class hg_limit_tests;
     if (refused == 0) tb_error("no TBL_COMMAND write met a busy table");
   endtask
 
+  // reads and writes performed in exact core cycles, s being the cycle of the write
+  task check_timed_access();
+    hg_cycle_clock clock = new(env.bus);
+    bit [15:0] addresses[$];
+    bit [31:0] values[$];
+    longint cycles[$];
+    bit [1:0] responses[$];
+    longint performed[$];
+    bit [31:0] probe;
+    clock.measure_delays();
+
+    // TBL_STATUS.BUSY and its copy STATUS.TBL_BUSY from s to s + 5 of a STREAM_WRITE
+    env.bus.write(RegTblStream, 32'd4002);
+    addresses = '{RegTblCommand};
+    values = '{32'(TblStreamWrite) | 32'(1 << 8)};
+    for (int distance = 0; distance <= StreamWriteLast + 2; distance++) begin
+      for (int copy = 0; copy < 2; copy++) begin
+        longint start = clock.now() + 20;
+        bit expected = distance >= StreamWriteFirst && distance <= StreamWriteLast;
+        bit seen;
+        cycles = '{start};
+        fork
+          clock.write_at(addresses, values, cycles, "STREAM_WRITE", responses, performed);
+          clock.read_at(copy == 0 ? RegTblStatus : RegStatus, start + distance, "busy probe",
+                        probe);
+        join
+        wait_table_idle();
+        seen = copy == 0 ? probe[0] : probe[3];
+        checks++;
+        if (seen != expected)
+          tb_error($sformatf("%s read in s + %0d of a STREAM_WRITE: 0x%08x, busy expected %0d",
+                             copy == 0 ? "TBL_STATUS" : "STATUS", distance, probe, expected));
+      end
+    end
+
+    // a read performed in the cycle of a write returns the value held before it
+    addresses = '{reg_default_vid(4)};
+    for (int distance = 0; distance < 2; distance++) begin
+      longint start = clock.now() + 20;
+      bit [31:0] previous;
+      env.bus.read(reg_default_vid(4), previous);
+      values = '{32'(200 + distance)};
+      cycles = '{start};
+      fork
+        clock.write_at(addresses, values, cycles, "DEFAULT_VID write", responses, performed);
+        clock.read_at(reg_default_vid(4), start + distance, "DEFAULT_VID read", probe);
+      join
+      checks++;
+      if (probe != (distance == 0 ? previous : values[0]))
+        tb_error($sformatf("DEFAULT_VID read in s + %0d of a write of %0d: %0d, %0d before",
+                           distance, values[0], probe, previous));
+    end
+    env.bus.write(reg_default_vid(4), 32'd1);
+  endtask
+
+  // A read and a write of the synchronization block offered together: the
+  // write goes first unless the last access to the two blocks was a write.
+  task check_block_order();
+    bit [15:0] last_writes[3] = '{16'h0000, RegSyncPrecision, RegCommitCycle};
+    bit [31:0] last_values[3] = '{32'h0, 32'd16, 32'h0};
+    bit [31:0] old_value = 32'd1_000;
+    foreach (last_writes[i]) begin
+      bit [31:0] value = 32'(1_100 + 100 * i);
+      bit [31:0] seen;
+      bit [ 1:0] read_resp;
+      bit [ 1:0] write_resp;
+      bit write_last = last_writes[i] != 0;
+      if (write_last) env.bus.write(last_writes[i], last_values[i]);
+      else env.bus.read(RegSyncWindow, seen);
+      fork
+        env.bus.write_order(RegSyncWindow, value, AddressWithData, write_resp);
+        env.bus.read_resp(RegSyncWindow, seen, read_resp);
+      join
+      checks++;
+      if (write_resp != 2'b00 || read_resp != 2'b00 || seen != (write_last ? old_value : value))
+        tb_error($sformatf(
+                 "SYNC_WINDOW read beside a write of %0d after a %s: %0d, expected %0d",
+                 value,
+                 write_last ? "write" : "read",
+                 seen,
+                 write_last ? old_value : value
+                 ));
+      old_value = value;
+    end
+    env.bus.write(RegSyncWindow, 32'd1_000);
+  endtask
+
   // irq_o follows the enabled status bits
   task check_irq_enable();
     env.bus.write(RegIrqStatus, 32'hffff_ffff);
@@ -561,6 +648,8 @@ class hg_limit_tests;
     check_command_strobes();
     check_irq_enable();
     check_table_busy(busy_refusals);
+    check_timed_access();
+    check_block_order();
 
     env.api.add_stream(stream_mac(300), 12'd1, 300, 0, 9'h002);
     for (int i = 0; i < frames; i++)
