@@ -706,7 +706,12 @@ timing and edge tests run the check beside their own checks.
        follows the charge of each port and the pool cell by cell. Last, the
        BE buckets of port 6 in banks 0 and 1 (rate 0, bursts of 200 and
        1,000 bytes) are used in turn by changing ``ACTIVE_BANK`` while the
-       schedule is stopped, and each bank must keep its own bucket.
+       schedule is stopped, and each bank must keep its own bucket. The
+       classification corners follow. A TPID of 0x9100 is no tag, an outer
+       0x88A8 or 0x8100 tag with VID 0 takes the port's default VID, and the
+       PCP rewrite changes the outer tag alone and leaves untagged frames
+       unchanged. Host frames with every ignored ``tuser`` bit set are
+       forwarded, and ``tuser[0]`` on the last beat alone marks a frame bad.
 
 Unit testbenches and proofs
 ---------------------------

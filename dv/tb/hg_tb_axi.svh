@@ -361,7 +361,8 @@ class hg_axis_driver;
           end
         end
         vif.tlast  = beat == beats - 1;
-        vif.tuser  = {16'h0000, frame.host_bad && beat == beats - 1};
+        vif.tuser  = beat == beats - 1 ? {1'b0, frame.host_user[15:1], frame.host_bad}
+                                       : {1'b0, frame.host_user};
         vif.tvalid = 1'b1;
         forever begin
           bit fire;

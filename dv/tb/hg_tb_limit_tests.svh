@@ -686,6 +686,37 @@ class hg_limit_tests;
                          BufferCells - held, held));
   endtask
 
+  // tags that are not tags, priority tags with either TPID, PCP rewrite of the
+  // outer tag alone and tuser bits that only mark a frame bad on its last beat
+  task check_classification();
+    hg_frame frame;
+    env.api.add_stream(stream_mac(320), 12'd1, 320, 2, 9'h001, 1'b1, 3'd5);
+    env.api.add_stream(stream_mac(321), 12'h123, 321, 2, 9'h001, 1'b1, 3'd3);
+    env.api.add_stream(stream_mac(322), 12'd1, 322, 2, 9'h001);
+    tests.send(4, env.make_frame(stream_mac(320), 4, 100));
+    tests.send(4, env.make_frame(stream_mac(320), 4, 100, 0, -1, 16'h88a8, 3'd2));
+    tests.send(4, env.make_frame(stream_mac(321), 4, 100, 12'h123, -1, 16'h9100, 3'd6));
+    tests.send(4, env.make_frame(stream_mac(321), 4, 100, 12'h123, 12'h456, 16'h88a8, 3'd7));
+    tests.send(4, env.make_frame(stream_mac(322), 4, 100, 12'h123, -1, 16'h8100, 3'd1));
+    tests.send(HostPort, env.make_frame(stream_mac(320), HostPort, 100));
+    frame = env.make_frame(stream_mac(322), HostPort, 200);
+    frame.host_user = 16'hffff;
+    tests.send(HostPort, frame);
+    frame = env.make_frame(stream_mac(322), HostPort, 200);
+    frame.host_user = 16'hfffe;
+    frame.host_bad = 1'b1;
+    tests.send(HostPort, frame);
+    env.drain(50000000.0);
+
+    // the default VID stands in for an outer VID of zero
+    env.api.set_default_vid(4, 12'h123);
+    tests.send(4, env.make_frame(stream_mac(321), 4, 100, 0, 12'h456, 16'h8100, 3'd4));
+    tests.send(4, env.make_frame(stream_mac(321), 4, 100));
+    tests.send(4, env.make_frame(stream_mac(320), 4, 100));
+    env.drain(50000000.0);
+    env.api.set_default_vid(4, 1);
+  endtask
+
   task select_bank(int bank);
     env.bus.write(RegControl, 32'(bank << 1));
     env.model.active_bank = bank;
@@ -788,19 +819,27 @@ class hg_limit_tests;
 
     // each bank keeps its own bucket across changes of the active bank
     check_bank_buckets();
+    check_classification();
 
-    tests.finish_and_check('{310, 311, 312, 313, 314, 315});
+    tests.finish_and_check('{310, 311, 312, 313, 314, 315, 320, 321, 322});
     refused_buffer = env.model.count_final(ReasonBuffer);
     refused_rate = env.model.count_final(ReasonBeRate);
     tests.results = $sformatf(
-        "%0d frames refused by buffer admission, %0d by the BE rate limit, %0d oversize, %0d forwarded",
+        "%0d frames refused by buffer admission, %0d by the BE rate limit, %0d oversize, %0d misses, %0d forwarded",
         refused_buffer,
         refused_rate,
         env.model.count_final(ReasonOversize),
+        env.model.count_final(ReasonMiss),
         env.model.count_final(ReasonForwarded)
     );
-    if (refused_buffer != 10 || refused_rate != 6)
-      tb_error($sformatf("the model refused %0d and %0d frames, the stimulus is built for 10 and 6",
-                         refused_buffer, refused_rate));
+    if (refused_buffer != 10 || refused_rate != 6 || env.model.count_final(ReasonMiss) != 3
+        || env.model.count_final(ReasonCode) != 1)
+      tb_error($sformatf(
+               "the model refused %0d, %0d, %0d and %0d frames, the stimulus is built for 10, 6, 3 and 1",
+               refused_buffer,
+               refused_rate,
+               env.model.count_final(ReasonMiss),
+               env.model.count_final(ReasonCode)
+               ));
   endtask
 endclass

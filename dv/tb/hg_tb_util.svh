@@ -79,6 +79,9 @@ class hg_frame;
   int                 host_pause_beat = -1;
   realtime            host_pause;
 
+  // tuser bits that the switch ignores, driven on every beat, bit 0 only before the last
+  bit          [15:0] host_user;
+
   function new(const ref hg_bytes_t bytes);
     data = bytes;
   endfunction
