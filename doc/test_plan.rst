@@ -712,6 +712,11 @@ timing and edge tests run the check beside their own checks.
        PCP rewrite changes the outer tag alone and leaves untagged frames
        unchanged. Host frames with every ignored ``tuser`` bit set are
        forwarded, and ``tuser[0]`` on the last beat alone marks a frame bad.
+       Last, an RC0 stream with an interval of 4,000 ns and a jitter of
+       500 ns is sent frames at 0, 3,700, 7,300, 7,800, 11,400 and
+       11,700 ns. The frames at 7,300 and 11,400 ns must be policed, which
+       holds only when a frame inside the jitter allowance moves ``next``
+       from ``next`` and a policed frame moves nothing.
 
 Unit testbenches and proofs
 ---------------------------

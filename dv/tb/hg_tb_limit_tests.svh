@@ -717,6 +717,21 @@ class hg_limit_tests;
     env.api.set_default_vid(4, 1);
   endtask
 
+  // An RC frame inside the jitter allowance moves next from next itself, not
+  // from its arrival, and a refused frame moves nothing. Each frame is at least
+  // 100 ns from the verdict's edge.
+  task check_rc_spacing();
+    real offsets[$] = '{0.0, 3700.0, 7300.0, 7800.0, 11400.0, 11700.0};
+    realtime base = $realtime + 1000000.0;
+    env.api.add_stream(stream_mac(330), 12'd1, 330, ClassRc0, 9'h040, 1'b0, 3'd0, 4000, 500);
+    foreach (offsets[i]) begin
+      hg_frame frame = env.make_frame(stream_mac(330), 5, 100);
+      frame.not_before = base + offsets[i] * 1000.0;
+      tests.send(5, frame);
+    end
+    env.drain(50000000.0);
+  endtask
+
   task select_bank(int bank);
     env.bus.write(RegControl, 32'(bank << 1));
     env.model.active_bank = bank;
@@ -820,26 +835,29 @@ class hg_limit_tests;
     // each bank keeps its own bucket across changes of the active bank
     check_bank_buckets();
     check_classification();
+    check_rc_spacing();
 
-    tests.finish_and_check('{310, 311, 312, 313, 314, 315, 320, 321, 322});
+    tests.finish_and_check('{310, 311, 312, 313, 314, 315, 320, 321, 322, 330});
     refused_buffer = env.model.count_final(ReasonBuffer);
     refused_rate = env.model.count_final(ReasonBeRate);
     tests.results = $sformatf(
-        "%0d frames refused by buffer admission, %0d by the BE rate limit, %0d oversize, %0d misses, %0d forwarded",
+        "%0d frames refused by buffer admission, %0d by the BE rate limit, %0d policed, %0d oversize, %0d misses, %0d forwarded",
         refused_buffer,
         refused_rate,
+        env.model.count_final(ReasonRcPoliced),
         env.model.count_final(ReasonOversize),
         env.model.count_final(ReasonMiss),
         env.model.count_final(ReasonForwarded)
     );
     if (refused_buffer != 10 || refused_rate != 6 || env.model.count_final(ReasonMiss) != 3
-        || env.model.count_final(ReasonCode) != 1)
+        || env.model.count_final(ReasonCode) != 1 || env.model.count_final(ReasonRcPoliced) != 2)
       tb_error($sformatf(
-               "the model refused %0d, %0d, %0d and %0d frames, the stimulus is built for 10, 6, 3 and 1",
+               "the model refused %0d, %0d, %0d, %0d and %0d frames, the stimulus is built for 10, 6, 3, 1 and 2",
                refused_buffer,
                refused_rate,
                env.model.count_final(ReasonMiss),
-               env.model.count_final(ReasonCode)
+               env.model.count_final(ReasonCode),
+               env.model.count_final(ReasonRcPoliced)
                ));
   endtask
 endclass
