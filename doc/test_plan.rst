@@ -681,7 +681,13 @@ timing and edge tests run the check beside their own checks.
        returns ``LOCKED`` with its stream, sets ``TBL_DONE`` and
        ``WRITE_REFUSED`` and leaves the record and ``TBL_RES_*`` unchanged,
        and refused ``BE_RATE`` and ``BE_BURST`` writes each set
-       ``WRITE_REFUSED`` and change nothing. Last, a BE0 quantum of zero on
+       ``WRITE_REFUSED`` and change nothing. A single-bit injection into the
+       buffer data, armed while idle, must read 1 in ``ECC_INJECT`` until one
+       unicast frame is written, and then log exactly one corrected error
+       with ``ECC_CORR`` and ``INJECT_DONE`` set and every other log empty. A
+       second injection counts 2 and keeps ``ECC_FIRST``, a clear of RAM 1
+       leaves the log of RAM 0, and a clear of RAM 0 empties it. Last, a BE0
+       quantum of zero on
        port 7 must count as 1,518 bytes against a BE1 quantum of 3,036,
        checked as in ``class_order``.
    * - ``admission_limits``

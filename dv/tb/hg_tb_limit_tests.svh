@@ -560,6 +560,57 @@ class hg_limit_tests;
     expect_read(RegCntFramesLo, 32'h0, "frames of stream 4095");
   endtask
 
+  // one unicast frame reads its injected beat once, so each injection is one event
+  task inject_single(string when);
+    env.bus.write(RegEccInject, 32'h0000_0001);
+    expect_read(RegEccInject, 32'h0000_0001, {"ECC_INJECT armed ", when});
+    env.drivers[2].send(env.make_frame(stream_mac(300), 2, 100));
+    env.drain(20000000.0);
+    expect_read(RegEccInject, 32'h0, {"ECC_INJECT after the write ", when});
+  endtask
+
+  // counts, first and last entries and interrupt bits of a buffer data log, and its clear
+  task check_ecc_log();
+    bit [31:0] first;
+    bit [31:0] last;
+    env.bus.write(RegIrqStatus, 32'hffff_ffff);
+    inject_single("of the first frame");
+    expect_read(RegIrqStatus, 32'h0000_1010, "IRQ_STATUS after a corrected error");
+    expect_read(reg_ecc(0, 0), 32'd1, "ECC_CORR_COUNT of the buffer data after one error");
+    expect_read(reg_ecc(0, 1), 32'd0, "ECC_UNCORR_COUNT of the buffer data after one error");
+    env.bus.read(reg_ecc(0, 2), first);
+    env.bus.read(reg_ecc(0, 3), last);
+    checks++;
+    if (first[31:30] != 2'b10 || last != first)
+      tb_error($sformatf("ECC_FIRST 0x%08x and ECC_LAST 0x%08x after one corrected error", first,
+                         last));
+    for (int ram = 1; ram < 4; ram++)
+      for (int word = 0; word < 4; word++)
+        expect_read(reg_ecc(ram, word), 32'h0, $sformatf("ECC log %0d word %0d", ram, word));
+
+    // a second error keeps the first entry
+    inject_single("of the second frame");
+    expect_read(reg_ecc(0, 0), 32'd2, "ECC_CORR_COUNT of the buffer data after two errors");
+    expect_read(reg_ecc(0, 2), first, "ECC_FIRST after a second error");
+    env.bus.read(reg_ecc(0, 3), last);
+    checks++;
+    if (last[31:30] != 2'b10) tb_error($sformatf("ECC_LAST 0x%08x after two errors", last));
+
+    // a clear of RAM 1 leaves RAM 0, and a clear of RAM 0 empties its log
+    expect_write(RegEccClear, 32'h0000_0002, 2'b00, "ECC_CLEAR of RAM 1");
+    expect_read(reg_ecc(0, 0), 32'd2, "ECC_CORR_COUNT of the buffer data after a clear of RAM 1");
+    expect_write(RegEccClear, 32'h0000_0001, 2'b00, "ECC_CLEAR of RAM 0");
+    for (int word = 0; word < 4; word++)
+      expect_read(reg_ecc(0, word), 32'h0, $sformatf("ECC log 0 word %0d after its clear", word));
+    inject_single("after the clear");
+    expect_read(reg_ecc(0, 0), 32'd1, "ECC_CORR_COUNT of the buffer data after the clear");
+    env.bus.read(reg_ecc(0, 2), first);
+    checks++;
+    if (first[31:30] != 2'b10)
+      tb_error($sformatf("ECC_FIRST 0x%08x after an error that follows the clear", first));
+    env.bus.write(RegIrqStatus, 32'hffff_ffff);
+  endtask
+
   // refusals of the bank lock, each with its own WRITE_REFUSED
   task check_bank_lock();
     hg_stream_rec_t record = '{default: 0};
@@ -656,6 +707,7 @@ class hg_limit_tests;
       env.drivers[2].send(env.make_frame(stream_mac(300), 2, 100 + 10 * i));
     env.drain(20000000.0);
     check_counter_select(frames);
+    check_ecc_log();
     check_bank_lock();
     check_zero_quantum();
     tests.finish_and_check('{300, 301, 302, 4000, 4001, 4002});
