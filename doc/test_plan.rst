@@ -667,8 +667,9 @@ timing and edge tests run the check beside their own checks.
        ``TBL_COMMAND`` and ``CNT_SELECT``, which count as zero. A command
        write without ``wstrb[0]`` and table command codes 5 to 7 start
        nothing. ``irq_o`` is checked against ``IRQ_ENABLE``, and a
-       ``TBL_COMMAND`` written 2 to 9 cycles behind a ``STREAM_WRITE`` must be
-       refused with SLVERR exactly while the write keeps the table busy.
+       ``TBL_COMMAND`` written at eight growing distances behind a
+       ``STREAM_WRITE`` must be refused with SLVERR, and start nothing,
+       exactly while the write keeps the table busy.
        Reads placed in the cycles s to s + 5 of a ``STREAM_WRITE`` performed
        in s must find ``TBL_STATUS.BUSY`` and ``STATUS.TBL_BUSY`` set in
        s + 1 to s + 3 alone, and a read performed in the cycle of a write
@@ -686,10 +687,15 @@ timing and edge tests run the check beside their own checks.
        unicast frame is written, and then log exactly one corrected error
        with ``ECC_CORR`` and ``INJECT_DONE`` set and every other log empty. A
        second injection counts 2 and keeps ``ECC_FIRST``, a clear of RAM 1
-       leaves the log of RAM 0, and a clear of RAM 0 empties it. Last, a BE0
-       quantum of zero on
-       port 7 must count as 1,518 bytes against a BE1 quantum of 3,036,
-       checked as in ``class_order``.
+       leaves the log of RAM 0, and a clear of RAM 0 empties it. A queue link
+       injection with three frames held by the stalled host output must log
+       one corrected error under 8,192 times port 8 plus the cell. Last, a
+       BE0 quantum of zero on port 7 must count as 1,518 bytes against a BE1
+       quantum of 3,036, checked as in ``class_order`` after a 9,000-byte BE5
+       frame has held the port while both queues fill. The same shares must
+       hold with a single-bit queue link error armed before the traffic and
+       armed in the backlog, and each such injection must log exactly one
+       corrected error of port 7.
    * - ``admission_limits``
      - Buffer admission and the BE bucket at their exact limits. The host
        output is stalled behind a 600-byte frame, longer than its 512-byte

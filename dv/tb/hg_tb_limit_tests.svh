@@ -560,10 +560,10 @@ class hg_limit_tests;
     expect_read(RegCntFramesLo, 32'h0, "frames of stream 4095");
   endtask
 
-  // one unicast frame reads its injected beat once, so each injection is one event
-  task inject_single(string when);
-    env.bus.write(RegEccInject, 32'h0000_0001);
-    expect_read(RegEccInject, 32'h0000_0001, {"ECC_INJECT armed ", when});
+  // one unicast frame reads its injected beat or queue link once, so each injection is one event
+  task inject_single(string when, int ram = 0);
+    env.bus.write(RegEccInject, 32'(1 << ram));
+    expect_read(RegEccInject, 32'(1 << ram), {"ECC_INJECT armed ", when});
     env.drivers[2].send(env.make_frame(stream_mac(300), 2, 100));
     env.drain(20000000.0);
     expect_read(RegEccInject, 32'h0, {"ECC_INJECT after the write ", when});
@@ -608,6 +608,36 @@ class hg_limit_tests;
     checks++;
     if (first[31:30] != 2'b10)
       tb_error($sformatf("ECC_FIRST 0x%08x after an error that follows the clear", first));
+
+    // A frame queued behind another writes a queue link, so three frames wait
+    // for the stalled host output, which takes the first out of its queue. The
+    // link is logged under 8,192 times the egress port plus the cell when the
+    // second frame leaves.
+    env.api.add_stream(stream_mac(303), 12'd1, 303, 0, 9'h100);
+    env.bus.write(RegIrqStatus, 32'hffff_ffff);
+    env.host_monitor.ready_percent = 0;
+    env.bus.write(RegEccInject, 32'h0000_0008);
+    expect_read(RegEccInject, 32'h0000_0008, "ECC_INJECT armed for a queue link");
+    env.drivers[2].send(env.make_frame(stream_mac(303), 2, 600));
+    env.drivers[2].send(env.make_frame(stream_mac(303), 2, 100));
+    env.drivers[2].send(env.make_frame(stream_mac(303), 2, 100));
+    while (!env.drivers_idle()) #(100000.0);
+    #(5000000.0);
+    expect_read(RegEccInject, 32'h0, "ECC_INJECT after the write of a queue link");
+    env.host_monitor.ready_percent = 100;
+    env.drain(20000000.0);
+    expect_read(RegIrqStatus, 32'h0000_1080, "IRQ_STATUS after a corrected queue link error");
+    expect_read(reg_ecc(3, 0), 32'd1, "ECC_CORR_COUNT of the queue links after one error");
+    expect_read(reg_ecc(3, 1), 32'd0, "ECC_UNCORR_COUNT of the queue links after one error");
+    env.bus.read(reg_ecc(3, 2), first);
+    env.bus.read(reg_ecc(3, 3), last);
+    checks++;
+    if (first[31:30] != 2'b10 || last != first || first[17:13] != 5'd8)
+      tb_error($sformatf("queue link ECC_FIRST 0x%08x and ECC_LAST 0x%08x after one corrected error on port 8",
+                         first, last));
+    expect_write(RegEccClear, 32'h0000_0008, 2'b00, "ECC_CLEAR of RAM 3");
+    for (int word = 0; word < 4; word++)
+      expect_read(reg_ecc(3, word), 32'h0, $sformatf("ECC log 3 word %0d after its clear", word));
     env.bus.write(RegIrqStatus, 32'hffff_ffff);
   endtask
 
@@ -666,23 +696,62 @@ class hg_limit_tests;
   endtask
 
   // A quantum of zero counts as 1,518 bytes, so BE1 at 3,036 bytes gets twice
-  // the share of BE0.
-  task check_zero_quantum();
+  // the share of BE0. A jumbo BE5 frame holds port 7 while the others arrive,
+  // so that both queues have a backlog from the first visit. The later runs arm a single-bit
+  // error for a queue link, which must change nothing but the log.
+  task check_zero_quantum(bit inject, string when, realtime inject_after = 0.0);
     int quantum[2] = '{1518, 3036};
     int visits[2];
     longint unsigned bytes[2];
-    env.api.add_stream(stream_mac(301), 12'd1, 301, 0, 9'h080);
-    env.api.add_stream(stream_mac(302), 12'd1, 302, 1, 9'h080);
+    bit [31:0] value;
+    bit [31:0] last;
+    realtime start;
     expect_write(reg_drr_quantum(7), 32'h0bdc_0000, 2'b00, "DRR_QUANTUM with a BE0 quantum of zero");
     env.model.record_departures = 1'b1;
+    env.model.departures[7].delete();
+    env.model.departure_starts[7].delete();
+    if (inject) begin
+      env.bus.write(RegIrqStatus, 32'hffff_ffff);
+      if (inject_after == 0.0) env.bus.write(RegEccInject, 32'h0000_0008);
+    end
+    env.drivers[6].send(env.make_frame(stream_mac(304), 6, 9000));
+    start = $realtime;
     for (int port = 0; port < 6; port++)
-      for (int i = 0; i < 40; i++)
-        env.drivers[port].send(env.make_frame(stream_mac(port < 3 ? 302 : 301), port,
-                                              60 + $urandom_range(940)));
+      for (int i = 0; i < 40; i++) begin
+        hg_frame frame = env.make_frame(stream_mac(port < 3 ? 302 : 301), port,
+                                        60 + $urandom_range(940));
+        frame.not_before = start + 8000000.0;
+        env.drivers[port].send(frame);
+      end
+    if (inject && inject_after > 0.0) begin
+      #(inject_after);
+      env.bus.write(RegEccInject, 32'h0000_0008);
+    end
     env.drain(400000000.0);
+    begin
+      hg_expect shared[$];
+      foreach (env.model.departures[7][j])
+        if (env.model.departures[7][j].queue <= 1) shared.push_back(env.model.departures[7][j]);
+      env.model.departures[7] = shared;
+    end
     tests.check_drr(7, quantum, 1000, visits, bytes);
+    tb_info($sformatf("deficit round robin %s: %0d and %0d visits, %0d and %0d bytes", when,
+                      visits[0], visits[1], bytes[0], bytes[1]));
     env.model.record_departures = 1'b0;
     env.bus.write(reg_drr_quantum(7), 32'h05ee_05ee);
+    if (inject) begin
+      expect_read(RegEccInject, 32'h0, "ECC_INJECT after the backlog");
+      expect_read(reg_ecc(3, 0), 32'd1, "ECC_CORR_COUNT of the queue links after the backlog");
+      env.bus.read(reg_ecc(3, 2), value);
+      env.bus.read(reg_ecc(3, 3), last);
+      checks++;
+      if (value[31:30] != 2'b10 || value[17:13] != 5'd7)
+        tb_error($sformatf("queue link ECC_FIRST 0x%08x after an error in the backlog of port 7",
+                           value));
+      tb_info($sformatf("queue link log %s: first 0x%08x, last 0x%08x", when, value, last));
+      env.bus.write(RegEccClear, 32'h0000_0008);
+      env.bus.write(RegIrqStatus, 32'hffff_ffff);
+    end
   endtask
 
   task run_register_access();
@@ -709,8 +778,13 @@ class hg_limit_tests;
     check_counter_select(frames);
     check_ecc_log();
     check_bank_lock();
-    check_zero_quantum();
-    tests.finish_and_check('{300, 301, 302, 4000, 4001, 4002});
+    env.api.add_stream(stream_mac(301), 12'd1, 301, 0, 9'h080);
+    env.api.add_stream(stream_mac(302), 12'd1, 302, 1, 9'h080);
+    env.api.add_stream(stream_mac(304), 12'd1, 304, 5, 9'h080);
+    check_zero_quantum(1'b0, "alone");
+    check_zero_quantum(1'b1, "with a corrected queue link error from the start");
+    check_zero_quantum(1'b1, "with a corrected queue link error in the backlog", 12000000.0);
+    tests.finish_and_check('{300, 301, 302, 303, 304, 4000, 4001, 4002});
     tests.results = $sformatf("%0d register checks over %0d registers, %0d table commands refused as busy",
                               checks, registers.size(), busy_refusals);
   endtask
