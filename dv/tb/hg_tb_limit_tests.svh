@@ -5,19 +5,19 @@ typedef enum int {
 } hg_access_e;
 
 typedef struct {
-  bit [15:0]  address;
-  string      name;
+  bit [15:0]          address;
+  string              name;
   hg_access_e access;
-  bit [31:0]  reset;
-  bit [31:0]  known;
-  bit [31:0]  fields;
-  bit [31:0]  pattern;
+  bit [31:0]          reset;
+  bit [31:0]          known;
+  bit [31:0]          fields;
+  bit [31:0]          pattern;
 } hg_register_t;
 
 class hg_limit_tests;
   hg_tests      tests;
   hg_env        env;
-  hg_register_t registers      [$];
+  hg_register_t registers[$];
   int           checks;
 
   function new(hg_tests parent);
@@ -76,20 +76,19 @@ class hg_limit_tests;
       for (int port = 0; port < AllPorts; port++) begin
         add(reg_be_rate(bank, port), $sformatf("BE_RATE %0d/%0d", bank, port), AccessReadWrite,
             32'h0, 32'h80ff_ffff);
-        add(reg_be_burst(bank, port), $sformatf("BE_BURST %0d/%0d", bank, port),
-            AccessReadWrite, 32'h4000, 32'h00ff_ffff);
+        add(reg_be_burst(bank, port), $sformatf("BE_BURST %0d/%0d", bank, port), AccessReadWrite,
+            32'h4000, 32'h00ff_ffff);
       end
     end
     // the reserved field keeps its reset value, because the reservations must fit the buffer
     for (int port = 0; port < AllPorts; port++) begin
       for (int class_code = 0; class_code < 9; class_code++)
-        add(reg_share(port, class_code), $sformatf("SHARE %0d/%0d", port, class_code),
-            AccessReadWrite, 32'h0200_0004, 32'h3fff_3fff, '1, 32'hffff_c004);
+      add(reg_share(port, class_code), $sformatf("SHARE %0d/%0d", port, class_code),
+          AccessReadWrite, 32'h0200_0004, 32'h3fff_3fff, '1, 32'hffff_c004);
     end
     for (int ram = 0; ram < 4; ram++) begin
       for (int word = 0; word < 4; word++)
-        add(reg_ecc(ram, word), $sformatf("ECC log %0d word %0d", ram, word), AccessReadOnly,
-            32'h0);
+      add(reg_ecc(ram, word), $sformatf("ECC log %0d word %0d", ram, word), AccessReadOnly, 32'h0);
     end
 
     add(RegTblCommand, "TBL_COMMAND", AccessOther, 32'h0);
@@ -105,12 +104,11 @@ class hg_limit_tests;
     add(RegTblRecRcInterval, "TBL_REC_RC_INTERVAL", AccessReadWrite, 32'h0);
     add(RegTblRecRcJitter, "TBL_REC_RC_JITTER", AccessReadWrite, 32'h0);
     for (int word = 0; word < 6; word++)
-      add(RegTblResCtrl + 16'(4 * word), $sformatf("TBL_RES word %0d", word), AccessReadOnly,
-          32'h0);
+    add(RegTblResCtrl + 16'(4 * word), $sformatf("TBL_RES word %0d", word), AccessReadOnly, 32'h0);
     add(RegCntSelect, "CNT_SELECT", AccessOther, 32'h0);
     add(RegCntStatus, "CNT_STATUS", AccessReadOnly, 32'h0);
     for (int word = 0; word < 6; word++)
-      add(RegCntFramesLo + 16'(4 * word), $sformatf("CNT word %0d", word), AccessReadOnly, 32'h0);
+    add(RegCntFramesLo + 16'(4 * word), $sformatf("CNT word %0d", word), AccessReadOnly, 32'h0);
 
     add(RegSchedCommand, "SCHED_COMMAND", AccessOther, 32'h0);
     add(RegSchedStatus, "SCHED_STATUS", AccessReadOnly, 32'h0000_0300);
@@ -148,25 +146,24 @@ class hg_limit_tests;
     add(RegSyncGain, "SYNC_GAIN", AccessReadWrite, 32'h0000_0a09, 32'h0000_1f1f);
     add(RegSyncRateLimit, "SYNC_RATE_LIMIT", AccessReadWrite, 32'h0040_0000, 32'h00ff_ffff);
     for (int reason = 0; reason < 6; reason++)
-      add(RegSyncDropStep + 16'(4 * reason), $sformatf("SYNC_DROP %0d", reason), AccessReadOnly,
-          32'h0);
+    add(RegSyncDropStep + 16'(4 * reason), $sformatf("SYNC_DROP %0d", reason), AccessReadOnly,
+        32'h0);
     for (int counter = 0; counter < 4; counter++)
-      add(RegSyncCloses + 16'(4 * counter), $sformatf("SYNC close counter %0d", counter),
-          AccessReadOnly, 32'h0);
+    add(RegSyncCloses + 16'(4 * counter), $sformatf("SYNC close counter %0d", counter),
+        AccessReadOnly, 32'h0);
     for (int master = 0; master < 8; master++) begin
-      add(reg_sync_master(master, 0), $sformatf("SYNC_MASTER_CONFIG %0d", master),
-          AccessReadWrite, 32'h0, 32'h0fff_00f1);
-      add(reg_sync_master(master, 1), $sformatf("SYNC_MASTER_DELAY %0d", master),
-          AccessReadWrite, 32'h0);
-      add(reg_sync_master(master, 2), $sformatf("SYNC_MASTER_ACCEPTED %0d", master),
-          AccessReadOnly, 32'h0);
-      add(reg_sync_master(master, 3), $sformatf("SYNC_MASTER_OFFSET %0d", master),
-          AccessReadOnly, 32'h0);
+      add(reg_sync_master(master, 0), $sformatf("SYNC_MASTER_CONFIG %0d", master), AccessReadWrite,
+          32'h0, 32'h0fff_00f1);
+      add(reg_sync_master(master, 1), $sformatf("SYNC_MASTER_DELAY %0d", master), AccessReadWrite,
+          32'h0);
+      add(reg_sync_master(master, 2), $sformatf("SYNC_MASTER_ACCEPTED %0d", master), AccessReadOnly,
+          32'h0);
+      add(reg_sync_master(master, 3), $sformatf("SYNC_MASTER_OFFSET %0d", master), AccessReadOnly,
+          32'h0);
     end
   endfunction
 
-  task expect_read(bit [15:0] address, bit [31:0] expected, string what,
-                   bit [31:0] known = '1);
+  task expect_read(bit [15:0] address, bit [31:0] expected, string what, bit [31:0] known = '1);
     bit [31:0] value;
     bit [ 1:0] resp;
     env.bus.read_resp(address, value, resp);
@@ -218,12 +215,51 @@ class hg_limit_tests;
   // offsets between and beyond the listed registers of every region
   task check_unmapped();
     bit [15:0] unmapped[$] = '{
-        16'h002c, 16'h0038, 16'h003c, 16'h005c, 16'h0068, 16'h00fc, 16'h0190, 16'h0194,
-        16'h01fc, 16'h0248, 16'h024c, 16'h02fc, 16'h0348, 16'h0424, 16'h043c, 16'h0624,
-        16'h0640, 16'h06fc, 16'h0710, 16'h0780, 16'h07fc, 16'h0818, 16'h081c, 16'h0838,
-        16'h083c, 16'h0858, 16'h085c, 16'h0908, 16'h090c, 16'h0928, 16'h09fc, 16'h0a18,
-        16'h0a1c, 16'h0a3c, 16'h0a40, 16'h0a7c, 16'h0b2c, 16'h0b3c, 16'h0b58, 16'h0b70,
-        16'h0b7c, 16'h0c00, 16'h1000, 16'h8000, 16'hfffc
+        16'h002c,
+        16'h0038,
+        16'h003c,
+        16'h005c,
+        16'h0068,
+        16'h00fc,
+        16'h0190,
+        16'h0194,
+        16'h01fc,
+        16'h0248,
+        16'h024c,
+        16'h02fc,
+        16'h0348,
+        16'h0424,
+        16'h043c,
+        16'h0624,
+        16'h0640,
+        16'h06fc,
+        16'h0710,
+        16'h0780,
+        16'h07fc,
+        16'h0818,
+        16'h081c,
+        16'h0838,
+        16'h083c,
+        16'h0858,
+        16'h085c,
+        16'h0908,
+        16'h090c,
+        16'h0928,
+        16'h09fc,
+        16'h0a18,
+        16'h0a1c,
+        16'h0a3c,
+        16'h0a40,
+        16'h0a7c,
+        16'h0b2c,
+        16'h0b3c,
+        16'h0b58,
+        16'h0b70,
+        16'h0b7c,
+        16'h0c00,
+        16'h1000,
+        16'h8000,
+        16'hfffc
     };
     foreach (unmapped[i]) begin
       bit [31:0] value;
@@ -231,8 +267,12 @@ class hg_limit_tests;
       env.bus.read_resp(unmapped[i], value, resp);
       checks++;
       if (resp != 2'b10 || value != 0)
-        tb_error($sformatf("unmapped read 0x%04x: response %0d data 0x%08x, expected SLVERR and 0",
-                           unmapped[i], resp, value));
+        tb_error($sformatf(
+                 "unmapped read 0x%04x: response %0d data 0x%08x, expected SLVERR and 0",
+                 unmapped[i],
+                 resp,
+                 value
+                 ));
       expect_write(unmapped[i], 32'hffff_ffff, 2'b10, "unmapped write");
     end
   endtask
@@ -248,10 +288,12 @@ class hg_limit_tests;
   task check_fields();
     foreach (registers[i]) begin
       if (registers[i].access != AccessReadWrite) continue;
-      expect_write(registers[i].address, registers[i].pattern, 2'b00, {registers[i].name, " write"});
-      expect_read(registers[i].address, registers[i].pattern & registers[i].fields,
-                  {registers[i].name, " after writing its pattern"});
-      expect_write(registers[i].address, registers[i].reset, 2'b00, {registers[i].name, " restore"});
+      expect_write(registers[i].address, registers[i].pattern, 2'b00, {registers[i].name, " write"
+                   });
+      expect_read(registers[i].address, registers[i].pattern & registers[i].fields, {
+                  registers[i].name, " after writing its pattern"});
+      expect_write(registers[i].address, registers[i].reset, 2'b00, {registers[i].name, " restore"
+                   });
       expect_read(registers[i].address, registers[i].reset, {registers[i].name, " restored"});
     end
 
@@ -274,7 +316,8 @@ class hg_limit_tests;
     expect_write(RegEntryCommand, 32'd0, 2'b10, "ENTRY_COMMAND op 0");
     expect_write(RegEntryCommand, 32'd3, 2'b10, "ENTRY_COMMAND op 3");
     expect_read(RegEntryStatus, 32'h0, "ENTRY_STATUS after refused entry commands");
-    expect_read(RegIrqStatus, 32'h0, "IRQ_STATUS after range refusals, which are not lock refusals");
+    expect_read(RegIrqStatus, 32'h0,
+                "IRQ_STATUS after range refusals, which are not lock refusals");
   endtask
 
   task check_strobes();
@@ -299,8 +342,7 @@ class hg_limit_tests;
     expect_read(RegCycleLen, 32'h000f_1234, "CYCLE_LEN after bytes 1:0");
 
     // the synchronization block writes whole words
-    expect_write(reg_sync_master(6, 1), 32'h1234_5678, 2'b00, "SYNC_MASTER_DELAY byte 0",
-                 4'b0001);
+    expect_write(reg_sync_master(6, 1), 32'h1234_5678, 2'b00, "SYNC_MASTER_DELAY byte 0", 4'b0001);
     expect_read(reg_sync_master(6, 1), 32'h1234_5678, "SYNC_MASTER_DELAY after byte 0");
     expect_write(RegSyncWindow, 32'h0001_2345, 2'b00, "SYNC_WINDOW byte 1", 4'b0010);
     expect_read(RegSyncWindow, 32'h0001_2345, "SYNC_WINDOW after byte 1");
@@ -405,7 +447,7 @@ class hg_limit_tests;
     for (int gap = 0; gap < 8; gap++) begin
       int distance;
       bit busy;
-      int offsets[$] = '{0, gap};
+      int offsets  [$] = '{0, gap};
       env.bus.write_timed(addresses, values, offsets, responses, accepted, answered);
       distance = answered[1] - answered[0];
       busy = distance >= StreamWriteFirst && distance <= StreamWriteLast;
@@ -415,7 +457,10 @@ class hg_limit_tests;
       if (responses[0] != 2'b00 || responses[1] != (busy ? 2'b10 : 2'b00)
           || status[6:4] != (busy ? 3'(TblOk) : 3'(TblNotFound)))
         tb_error($sformatf(
-                 "TBL_COMMAND %0d cycles after a STREAM_WRITE: responses %0d and %0d, TBL_STATUS 0x%08x, the table %s",
+                 {
+                   "TBL_COMMAND %0d cycles after a STREAM_WRITE: responses %0d and %0d, ",
+                   "TBL_STATUS 0x%08x, the table %s"
+                 },
                  distance,
                  responses[0],
                  responses[1],
@@ -458,8 +503,13 @@ class hg_limit_tests;
         seen = copy == 0 ? probe[0] : probe[3];
         checks++;
         if (seen != expected)
-          tb_error($sformatf("%s read in s + %0d of a STREAM_WRITE: 0x%08x, busy expected %0d",
-                             copy == 0 ? "TBL_STATUS" : "STATUS", distance, probe, expected));
+          tb_error($sformatf(
+                   "%s read in s + %0d of a STREAM_WRITE: 0x%08x, busy expected %0d",
+                   copy == 0 ? "TBL_STATUS" : "STATUS",
+                   distance,
+                   probe,
+                   expected
+                   ));
       end
     end
 
@@ -477,8 +527,13 @@ class hg_limit_tests;
       join
       checks++;
       if (probe != (distance == 0 ? previous : values[0]))
-        tb_error($sformatf("DEFAULT_VID read in s + %0d of a write of %0d: %0d, %0d before",
-                           distance, values[0], probe, previous));
+        tb_error($sformatf(
+                 "DEFAULT_VID read in s + %0d of a write of %0d: %0d, %0d before",
+                 distance,
+                 values[0],
+                 probe,
+                 previous
+                 ));
     end
     env.bus.write(reg_default_vid(4), 32'd1);
   endtask
@@ -492,8 +547,8 @@ class hg_limit_tests;
     foreach (last_writes[i]) begin
       bit [31:0] value = 32'(1_100 + 100 * i);
       bit [31:0] seen;
-      bit [ 1:0] read_resp;
-      bit [ 1:0] write_resp;
+      bit [1:0] read_resp;
+      bit [1:0] write_resp;
       bit write_last = last_writes[i] != 0;
       if (write_last) env.bus.write(last_writes[i], last_values[i]);
       else env.bus.read(RegSyncWindow, seen);
@@ -542,8 +597,7 @@ class hg_limit_tests;
     expect_write(RegCntSelect, 32'h0002_0020, 2'b00, "CNT_SELECT stream 32");
     expect_read(RegCntFramesLo, 32'h0, "frames of stream 32");
     expect_write(RegCntSelect, 32'h0002_0020, 2'b00, "CNT_SELECT with byte 0 only", 4'b0001);
-    expect_read(RegCntSelect, 32'h0000_0020, "CNT_SELECT after a write of byte 0",
-                32'h0003_0fff);
+    expect_read(RegCntSelect, 32'h0000_0020, "CNT_SELECT after a write of byte 0", 32'h0003_0fff);
     expect_read(RegCntFramesLo, 32'(frames), "FORWARDED frames of port 2, selected in byte 0");
     expect_write(RegCntSelect, 32'h0000_0090, 2'b10, "CNT_SELECT ingress row 144");
     expect_write(RegCntSelect, 32'h0001_0090, 2'b10, "CNT_SELECT egress row 144");
@@ -560,7 +614,7 @@ class hg_limit_tests;
     expect_read(RegCntFramesLo, 32'h0, "frames of stream 4095");
   endtask
 
-  // one unicast frame reads its injected beat or queue link once, so each injection is one event
+  // one unicast frame reads its injected beat or queue link once, one event
   task inject_single(string when, int ram = 0);
     env.bus.write(RegEccInject, 32'(1 << ram));
     expect_read(RegEccInject, 32'(1 << ram), {"ECC_INJECT armed ", when});
@@ -582,8 +636,8 @@ class hg_limit_tests;
     env.bus.read(reg_ecc(0, 3), last);
     checks++;
     if (first[31:30] != 2'b10 || last != first)
-      tb_error($sformatf("ECC_FIRST 0x%08x and ECC_LAST 0x%08x after one corrected error", first,
-                         last));
+      tb_error($sformatf(
+               "ECC_FIRST 0x%08x and ECC_LAST 0x%08x after one corrected error", first, last));
     for (int ram = 1; ram < 4; ram++)
       for (int word = 0; word < 4; word++)
         expect_read(reg_ecc(ram, word), 32'h0, $sformatf("ECC log %0d word %0d", ram, word));
@@ -633,8 +687,9 @@ class hg_limit_tests;
     env.bus.read(reg_ecc(3, 3), last);
     checks++;
     if (first[31:30] != 2'b10 || last != first || first[17:13] != 5'd8)
-      tb_error($sformatf("queue link ECC_FIRST 0x%08x and ECC_LAST 0x%08x after one corrected error on port 8",
-                         first, last));
+      tb_error($sformatf(
+               "queue link ECC_FIRST 0x%08x, ECC_LAST 0x%08x after one error on port 8", first, last
+               ));
     expect_write(RegEccClear, 32'h0000_0008, 2'b00, "ECC_CLEAR of RAM 3");
     for (int word = 0; word < 4; word++)
       expect_read(reg_ecc(3, word), 32'h0, $sformatf("ECC log 3 word %0d after its clear", word));
@@ -669,15 +724,23 @@ class hg_limit_tests;
     env.api.table_command(TblStreamWrite, 0, code, stream);
     checks++;
     if (code != TblLocked || stream != 4001)
-      tb_error($sformatf("STREAM_WRITE to the active bank: status %0d stream %0d, expected %0d and 4001",
-                         code, stream, TblLocked));
+      tb_error($sformatf(
+               "STREAM_WRITE to the active bank: status %0d stream %0d, expected %0d and 4001",
+               code,
+               stream,
+               TblLocked
+               ));
     expect_read(RegIrqStatus, 32'h0000_0c00, "IRQ_STATUS after a refused STREAM_WRITE");
     expect_read(RegTblResCtrl, 32'h000c_0031, "TBL_RES_CTRL after a refused STREAM_WRITE");
     env.api.read_stream(0, 4001, readback, code);
     checks++;
     if (code != TblOk || readback != record)
-      tb_error($sformatf("stream 4001 after a refused STREAM_WRITE: status %0d class %0d mask 0x%03x",
-                         code, readback.class_code, readback.port_mask));
+      tb_error($sformatf(
+               "stream 4001 after a refused STREAM_WRITE: status %0d class %0d mask 0x%03x",
+               code,
+               readback.class_code,
+               readback.port_mask
+               ));
 
     env.bus.write(RegIrqStatus, 32'hffff_ffff);
     expect_write(reg_be_burst(0, 4), 32'd5000, 2'b10, "BE_BURST of the active bank");
@@ -697,8 +760,9 @@ class hg_limit_tests;
 
   // A quantum of zero counts as 1,518 bytes, so BE1 at 3,036 bytes gets twice
   // the share of BE0. A jumbo BE5 frame holds port 7 while the others arrive,
-  // so that both queues have a backlog from the first visit. The later runs arm a single-bit
-  // error for a queue link, which must change nothing but the log.
+  // so that both queues have a backlog from the first visit. The later runs
+  // arm a single-bit error for a queue link, which must change nothing but the
+  // log.
   task check_zero_quantum(bit inject, string when, realtime inject_after = 0.0);
     int quantum[2] = '{1518, 3036};
     int visits[2];
@@ -706,7 +770,8 @@ class hg_limit_tests;
     bit [31:0] value;
     bit [31:0] last;
     realtime start;
-    expect_write(reg_drr_quantum(7), 32'h0bdc_0000, 2'b00, "DRR_QUANTUM with a BE0 quantum of zero");
+    expect_write(reg_drr_quantum(7), 32'h0bdc_0000, 2'b00,
+                 "DRR_QUANTUM with a BE0 quantum of zero");
     env.model.record_departures = 1'b1;
     env.model.departures[7].delete();
     env.model.departure_starts[7].delete();
@@ -718,8 +783,9 @@ class hg_limit_tests;
     start = $realtime;
     for (int port = 0; port < 6; port++)
       for (int i = 0; i < 40; i++) begin
-        hg_frame frame = env.make_frame(stream_mac(port < 3 ? 302 : 301), port,
-                                        60 + $urandom_range(940));
+        hg_frame frame = env.make_frame(
+            stream_mac(port < 3 ? 302 : 301), port, 60 + $urandom_range(940)
+        );
         frame.not_before = start + 8000000.0;
         env.drivers[port].send(frame);
       end
@@ -731,12 +797,18 @@ class hg_limit_tests;
     begin
       hg_expect shared[$];
       foreach (env.model.departures[7][j])
-        if (env.model.departures[7][j].queue <= 1) shared.push_back(env.model.departures[7][j]);
+      if (env.model.departures[7][j].queue <= 1) shared.push_back(env.model.departures[7][j]);
       env.model.departures[7] = shared;
     end
     tests.check_drr(7, quantum, 1000, visits, bytes);
-    tb_info($sformatf("deficit round robin %s: %0d and %0d visits, %0d and %0d bytes", when,
-                      visits[0], visits[1], bytes[0], bytes[1]));
+    tb_info($sformatf(
+            "deficit round robin %s: %0d and %0d visits, %0d and %0d bytes",
+            when,
+            visits[0],
+            visits[1],
+            bytes[0],
+            bytes[1]
+            ));
     env.model.record_departures = 1'b0;
     env.bus.write(reg_drr_quantum(7), 32'h05ee_05ee);
     if (inject) begin
@@ -746,8 +818,8 @@ class hg_limit_tests;
       env.bus.read(reg_ecc(3, 3), last);
       checks++;
       if (value[31:30] != 2'b10 || value[17:13] != 5'd7)
-        tb_error($sformatf("queue link ECC_FIRST 0x%08x after an error in the backlog of port 7",
-                           value));
+        tb_error($sformatf(
+                 "queue link ECC_FIRST 0x%08x after an error in the backlog of port 7", value));
       tb_info($sformatf("queue link log %s: first 0x%08x, last 0x%08x", when, value, last));
       env.bus.write(RegEccClear, 32'h0000_0008);
       env.bus.write(RegIrqStatus, 32'hffff_ffff);
@@ -785,8 +857,12 @@ class hg_limit_tests;
     check_zero_quantum(1'b1, "with a corrected queue link error from the start");
     check_zero_quantum(1'b1, "with a corrected queue link error in the backlog", 12000000.0);
     tests.finish_and_check('{300, 301, 302, 303, 304, 4000, 4001, 4002});
-    tests.results = $sformatf("%0d register checks over %0d registers, %0d table commands refused as busy",
-                              checks, registers.size(), busy_refusals);
+    tests.results = $sformatf(
+        "%0d register checks over %0d registers, %0d table commands refused as busy",
+        checks,
+        registers.size(),
+        busy_refusals
+    );
   endtask
 
   // frames of one port each, far enough apart that every refused frame has
@@ -808,8 +884,13 @@ class hg_limit_tests;
     env.bus.read(RegFreeCells, value);
     checks++;
     if (value != 32'(BufferCells - held))
-      tb_error($sformatf("FREE_CELLS %0d %s, expected %0d with %0d cells held", value, when,
-                         BufferCells - held, held));
+      tb_error($sformatf(
+               "FREE_CELLS %0d %s, expected %0d with %0d cells held",
+               value,
+               when,
+               BufferCells - held,
+               held
+               ));
   endtask
 
   // tags that are not tags, priority tags with either TPID, PCP rewrite of the
@@ -967,23 +1048,48 @@ class hg_limit_tests;
     refused_buffer = env.model.count_final(ReasonBuffer);
     refused_rate = env.model.count_final(ReasonBeRate);
     tests.results = $sformatf(
-        "%0d frames refused by buffer admission, %0d by the BE rate limit, %0d policed, %0d oversize, %0d misses, %0d forwarded",
+        {
+          "%0d frames refused by buffer admission, %0d by the BE rate limit, %0d policed, ",
+          "%0d oversize, %0d misses, %0d forwarded"
+        },
         refused_buffer,
         refused_rate,
-        env.model.count_final(ReasonRcPoliced),
-        env.model.count_final(ReasonOversize),
-        env.model.count_final(ReasonMiss),
-        env.model.count_final(ReasonForwarded)
+        env.model.count_final(
+            ReasonRcPoliced
+        ),
+        env.model.count_final(
+            ReasonOversize
+        ),
+        env.model.count_final(
+            ReasonMiss
+        ),
+        env.model.count_final(
+            ReasonForwarded
+        )
     );
-    if (refused_buffer != 10 || refused_rate != 6 || env.model.count_final(ReasonMiss) != 3
-        || env.model.count_final(ReasonCode) != 1 || env.model.count_final(ReasonRcPoliced) != 2)
+    if (refused_buffer != 10 || refused_rate != 6 || env.model.count_final(
+            ReasonMiss
+        ) != 3 || env.model.count_final(
+            ReasonCode
+        ) != 1 || env.model.count_final(
+            ReasonRcPoliced
+        ) != 2)
       tb_error($sformatf(
-               "the model refused %0d, %0d, %0d, %0d and %0d frames, the stimulus is built for 10, 6, 3, 1 and 2",
+               {
+                 "the model refused %0d, %0d, %0d, %0d and %0d frames, ",
+                 "the stimulus is built for 10, 6, 3, 1 and 2"
+               },
                refused_buffer,
                refused_rate,
-               env.model.count_final(ReasonMiss),
-               env.model.count_final(ReasonCode),
-               env.model.count_final(ReasonRcPoliced)
+               env.model.count_final(
+                   ReasonMiss
+               ),
+               env.model.count_final(
+                   ReasonCode
+               ),
+               env.model.count_final(
+                   ReasonRcPoliced
+               )
                ));
   endtask
 endclass
