@@ -719,6 +719,83 @@ own checks.
        eight frames 1 us apart cross the carry. A new read then gives a high
        word of 1 and the model's continuous time within 5 ns. Every frame and
        counter is then compared with the model.
+   * - ``register_access``
+     - Every register of the main map, the schedule block and the
+       synchronization block is read at reset, again after refused writes
+       and again after the field writes, and must hold its reset value.
+       Offsets between and beyond the listed registers read zero with SLVERR
+       and refuse writes, and a write to a read-only register is refused and
+       changes nothing. Every read-write register is written with all ones
+       (``CYCLE_LEN`` with 10^9 ns in its field) and must read back its
+       fields alone. ``TABLE_LENGTH`` takes 1,024 and refuses 1,025 and
+       2,047 without setting ``WRITE_REFUSED``. Byte strobes are checked on
+       read-write registers, whole-word writes in the synchronization block,
+       the two low address bits, and unstrobed bytes of ``IRQ_STATUS``,
+       ``TBL_COMMAND`` and ``CNT_SELECT``, which count as zero. A command
+       write without ``wstrb[0]`` and table command codes 5 to 7 start
+       nothing. ``irq_o`` is checked against ``IRQ_ENABLE``, and a
+       ``TBL_COMMAND`` written at eight growing distances behind a
+       ``STREAM_WRITE`` must be refused with SLVERR, and start nothing,
+       exactly while the write keeps the table busy.
+       Reads placed in the cycles s to s + 5 of a ``STREAM_WRITE`` performed
+       in s must find ``TBL_STATUS.BUSY`` and ``STATUS.TBL_BUSY`` set in
+       s + 1 to s + 3 alone, and a read performed in the cycle of a write
+       returns the value held before it. A read and a write of
+       ``SYNC_WINDOW`` offered in the same cycle are served write first after
+       a read, and read first after a write to either block.
+       ``CNT_SELECT`` refuses row 144 of the ingress and egress blocks and
+       block 3, keeping its last copy, and takes row 143 and stream 4,095.
+       With the schedule started, a ``STREAM_WRITE`` to the active bank
+       returns ``LOCKED`` with its stream, sets ``TBL_DONE`` and
+       ``WRITE_REFUSED`` and leaves the record and ``TBL_RES_*`` unchanged,
+       and refused ``BE_RATE`` and ``BE_BURST`` writes each set
+       ``WRITE_REFUSED`` and change nothing. A single-bit injection into the
+       buffer data, armed while idle, must read 1 in ``ECC_INJECT`` until one
+       unicast frame is written, and then log exactly one corrected error
+       with ``ECC_CORR`` and ``INJECT_DONE`` set and every other log empty. A
+       second injection counts 2 and keeps ``ECC_FIRST``, a clear of RAM 1
+       leaves the log of RAM 0, and a clear of RAM 0 empties it. A queue link
+       injection with three frames held by the stalled host output must log
+       one corrected error under 8,192 times port 8 plus the cell. Last, a
+       BE0 quantum of zero on port 7 must count as 1,518 bytes against a BE1
+       quantum of 3,036, checked as in ``class_order`` after a 9,000-byte BE5
+       frame has held the port while both queues fill. The same shares must
+       hold with a single-bit queue link error armed before the traffic and
+       armed in the backlog, and each such injection must log exactly one
+       corrected error of port 7.
+   * - ``admission_limits``
+     - Buffer admission and the BE bucket at their exact limits. The host
+       output is stalled behind a 600-byte frame, longer than its 512-byte
+       window, so no frame to the host frees a cell. Port 1, with a BE0
+       share of 2 reserved and 12 shared cells, fills its 14 cells. A 2-cell
+       frame that finds one cell left is refused as ``BUFFER`` and returns
+       its cell, and the next 1-cell frame is taken. Port 2, with 3 reserved
+       cells and a threshold of 0, takes exactly 3 cells. The bucket of
+       port 1 (rate 0, burst 1,060 bytes) is charged by the frames that
+       buffer admission refuses, so the frames after them are refused as
+       ``BE_RATE``, and the bucket of port 3 (burst 199 bytes) refuses a
+       200-byte frame and takes a 199-byte one. Host frames of 9,213
+       (``OVERSIZE`` with 9,212 bytes counted), 9,212, 59 and 18 bytes go to
+       port 5. ``FREE_CELLS`` must read 8,192 less the held cells during the
+       stall and 8,192 after it, and ``FREE_CELLS_MIN`` must clear on a write
+       without strobes. A second stall finds every charge returned. A third
+       stall runs with 7,858 cells reserved for the TT class of the host port,
+       which leaves a shared pool of 20 cells. Ports 1 and 2 empty the pool,
+       and port 3 still gets its 4 reserved cells and no more. The model
+       follows the charge of each port and the pool cell by cell. Last, the
+       BE buckets of port 6 in banks 0 and 1 (rate 0, bursts of 200 and
+       1,000 bytes) are used in turn by changing ``ACTIVE_BANK`` while the
+       schedule is stopped, and each bank must keep its own bucket. The
+       classification corners follow. A TPID of 0x9100 is no tag, an outer
+       0x88A8 or 0x8100 tag with VID 0 takes the port's default VID, and the
+       PCP rewrite changes the outer tag alone and leaves untagged frames
+       unchanged. Host frames with every ignored ``tuser`` bit set are
+       forwarded, and ``tuser[0]`` on the last beat alone marks a frame bad.
+       Last, an RC0 stream with an interval of 4,000 ns and a jitter of
+       500 ns is sent frames at 0, 3,700, 7,300, 7,800, 11,400 and
+       11,700 ns. The frames at 7,300 and 11,400 ns must be policed, which
+       holds only when a frame inside the jitter allowance moves ``next``
+       from ``next`` and a policed frame moves nothing.
 
 Unit testbenches and proofs
 ---------------------------

@@ -88,9 +88,9 @@ class hg_model;
   bit                    be_enable            [       2]          [AllPorts];
   int unsigned           be_burst             [       2]          [AllPorts];
 
-  // dynamic state
-  real                   bucket               [AllPorts];
-  real                   bucket_ns            [AllPorts];
+  // dynamic state, with a BE bucket per bank and port
+  real                   bucket               [       2]          [AllPorts];
+  real                   bucket_ns            [       2]          [AllPorts];
   bit                    rc_busy              [ Streams];
   bit             [31:0] rc_next              [ Streams];
 
@@ -138,6 +138,14 @@ class hg_model;
   int                    pool_use             [       2]          [       $];
   int                    pair_changes         [       2]          [      90]          [$];
   int                    pair_use             [       2]          [      90]          [$];
+
+  // buffer admission followed cell by cell for some pairs (16 p + class), while the test
+  // keeps every frame of those pairs inside the switch
+  int unsigned           follow_reserved[int];
+  int unsigned           follow_threshold[int];
+  int unsigned           follow_charge[int];
+  int                    follow_pool                                          = -1;
+  int                    follow_pool_used;
 
   // frames that may see either record of one stream: those starting up to either_until
   int                    either_stream                                        = -1;
@@ -190,9 +198,9 @@ class hg_model;
   endfunction
 
   function void reset_state();
-    foreach (bucket[p]) begin
-      bucket[p] = 16384.0;
-      bucket_ns[p] = 0.0;
+    foreach (bucket[b, p]) begin
+      bucket[b][p] = 16384.0;
+      bucket_ns[b][p] = 0.0;
     end
     foreach (rc_busy[s]) rc_busy[s] = 1'b0;
   endfunction
@@ -283,14 +291,18 @@ class hg_model;
     return egress * 256 + ingress * 16 + queue;
   endfunction
 
+  // The bucket of the bank that is not active is taken to refill at its own
+  // rate as well, which the specification leaves open.
   function void refill(int port, real now_ns);
     int bank = active_bank;
-    if (!be_enable[bank][port]) bucket[port] = real'(be_burst[bank][port]);
+    if (!be_enable[bank][port]) bucket[bank][port] = real'(be_burst[bank][port]);
     else begin
-      bucket[port] += (now_ns - bucket_ns[port]) / ns_per_cycle * real'(be_rate[bank][port]) / 65536.0;
-      if (bucket[port] > real'(be_burst[bank][port])) bucket[port] = real'(be_burst[bank][port]);
+      bucket[bank][port] += (now_ns - bucket_ns[bank][port]) / ns_per_cycle
+          * real'(be_rate[bank][port]) / 65536.0;
+      if (bucket[bank][port] > real'(be_burst[bank][port]))
+        bucket[bank][port] = real'(be_burst[bank][port]);
     end
-    bucket_ns[port] = now_ns;
+    bucket_ns[bank][port] = now_ns;
   endfunction
 
   // the host port pads, xgmii frames carry their receive status
@@ -416,18 +428,27 @@ class hg_model;
         rc_busy[outcome.stream] = 1'b1;
       end
     end else begin
-      real margin;
+      real margin = 0.0;
       refill(ingress, end_ns + admission_latency_ns);
-      margin = real'(be_rate[active_bank][ingress]) / 65536.0 * 200.0 + 2.0;
-      if (be_enable[active_bank][ingress] && bucket[ingress] < real'(data.size()) - margin) begin
+      // a bucket that never refills holds whole bytes, so its verdict is exact
+      if (be_rate[active_bank][ingress] != 0)
+        margin = real'(be_rate[active_bank][ingress]) / 65536.0 * 200.0 + 2.0;
+      if (be_enable[active_bank][ingress]
+          && bucket[active_bank][ingress] < real'(data.size()) - margin) begin
         outcome.allowed = 16'(1 << ReasonBeRate) | frame.allow_extra;
         return;
       end
-      if (be_enable[active_bank][ingress] && bucket[ingress] < real'(data.size()) + margin)
+      if (be_enable[active_bank][ingress]
+          && bucket[active_bank][ingress] < real'(data.size()) + margin)
         outcome.allowed |= 16'(1 << ReasonBeRate);
-      bucket[ingress] -= real'(data.size());
+      bucket[active_bank][ingress] -= real'(data.size());
     end
 
+    if (follow_reserved.exists(16 * ingress + record.class_code)
+        && !follow_grant(16 * ingress + record.class_code, (data.size() + 63) / 64)) begin
+      outcome.allowed = 16'(1 << ReasonBuffer) | frame.allow_extra;
+      return;
+    end
     judge_buffer(outcome);
     outcome.abort_allowed = abort_allowed || reset_drop_allowed || underrun_allowed;
     outcome.underrun_allowed = underrun_allowed;
@@ -442,6 +463,37 @@ class hg_model;
       if (record.port_mask[port] && !(tt != null && tt.lower_dropped(outcome, port)))
         lists[list_key(port, ingress, outcome.queue)].push_back(outcome);
     end
+  endfunction
+
+  function void follow_share(int ingress, int class_code, int unsigned reserved,
+                            int unsigned threshold);
+    follow_reserved[16*ingress+class_code] = reserved;
+    follow_threshold[16*ingress+class_code] = threshold;
+    follow_charge[16*ingress+class_code] = 0;
+  endfunction
+
+  // every followed frame has left the switch
+  function void release_shares();
+    foreach (follow_charge[pair]) follow_charge[pair] = 0;
+    follow_pool_used = 0;
+  endfunction
+
+  // A refused cell ends the frame, and the cells it already holds return. The
+  // shared pool is followed too when the test sets its size.
+  function bit follow_grant(int pair, int cells);
+    int unsigned used = follow_charge[pair];
+    int pool_used = follow_pool_used;
+    repeat (cells) begin
+      if (used >= follow_reserved[pair]) begin
+        if (used - follow_reserved[pair] >= follow_threshold[pair]) return 1'b0;
+        if (follow_pool >= 0 && pool_used >= follow_pool) return 1'b0;
+        pool_used++;
+      end
+      used++;
+    end
+    follow_charge[pair] = used;
+    follow_pool_used = pool_used;
+    return 1'b1;
   endfunction
 
   // buffer refusals judged in finish()
