@@ -561,3 +561,18 @@ and medium for a missed budget or target.
        count of its queue starts again after it. The check still fails
        mutant M45 and a deficit that is not carried across turns.
      - Top-level test ``class_order`` with ``TEST_SEED`` 1, 2, 3, 5, 7 and 9.
+   * - R7-9
+     - The register file held an arm bit of ``ECC_INJECT`` as a level until
+       the unit reported its injection, and each unit armed itself again
+       from that level in the cycles after it had injected. Writes that
+       followed within about three core cycles were corrupted too, so one
+       injection into the buffer data corrupted two consecutive beats of a
+       frame and one into the queue links two or three links of a backlog,
+       and ``ECC_CORR_COUNT`` read 2 or 3.
+     - medium
+     - The register file sends each unit a one-cycle arm pulse and keeps the
+       level for the read-back. Each unit holds its own arm until its next
+       write, and a new pulse in the cycle of that write arms it again.
+     - Top-level test ``register_access`` (one injection into the buffer data
+       under a unicast frame, one into the queue links under a BE backlog,
+       each logged exactly once).

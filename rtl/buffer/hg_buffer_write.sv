@@ -270,11 +270,11 @@ module hg_buffer_write
       inject_done_o   <= 1'b0;
     end else begin
       inject_done_o <= store && inject_armed_q;
-      if (store && inject_armed_q) begin
-        inject_armed_q <= 1'b0;
-      end else if (inject_arm_i) begin
+      if (inject_arm_i) begin
         inject_armed_q  <= 1'b1;
         inject_double_q <= inject_double_i;
+      end else if (store && inject_armed_q) begin
+        inject_armed_q <= 1'b0;
       end
     end
   end

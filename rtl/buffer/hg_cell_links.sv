@@ -138,11 +138,11 @@ module hg_cell_links
     end else begin
       for (int unsigned copy = 0; copy < 2; copy++) begin
         inject_done_o[copy] <= write && inject_armed_q[copy];
-        if (write && inject_armed_q[copy]) begin
-          inject_armed_q[copy] <= 1'b0;
-        end else if (inject_arm_i[copy]) begin
+        if (inject_arm_i[copy]) begin
           inject_armed_q[copy]  <= 1'b1;
           inject_double_q[copy] <= inject_double_i;
+        end else if (write && inject_armed_q[copy]) begin
+          inject_armed_q[copy] <= 1'b0;
         end
       end
     end

@@ -467,19 +467,26 @@ module hg_regfile
   assign inject_set  = (write_fire && write_sel.id == REG_ECC_INJECT) ? write_bits[3:0] : '0;
   assign ecc_clear_o = (write_fire && write_sel.id == REG_ECC_CLEAR) ? write_bits[3:0] : '0;
 
+  // The units hold their own arm and take it from a one-cycle pulse. The
+  // level stays here for the read-back until the unit reports the write,
+  // because a level would arm the unit again for writes that follow closely.
+  logic [3:0] inject_pulse_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       inject_arm_q    <= '0;
+      inject_pulse_q  <= '0;
       inject_double_q <= 1'b0;
     end else begin
-      inject_arm_q <= (inject_arm_q & ~inject_done_i) | inject_set;
+      inject_arm_q   <= (inject_arm_q & ~inject_done_i) | inject_set;
+      inject_pulse_q <= inject_set;
       if (write_fire && write_sel.id == REG_ECC_INJECT && write_strb_i[1]) begin
         inject_double_q <= write_data_i[8];
       end
     end
   end
 
-  assign inject_arm_o    = inject_arm_q;
+  assign inject_arm_o    = inject_pulse_q;
   assign inject_double_o = inject_double_q;
 
   // interrupts
