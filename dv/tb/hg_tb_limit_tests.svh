@@ -796,11 +796,16 @@ class hg_limit_tests;
     env.drain(400000000.0);
     begin
       hg_expect shared[$];
+      realtime  shared_starts[$];
       foreach (env.model.departures[7][j])
-      if (env.model.departures[7][j].queue <= 1) shared.push_back(env.model.departures[7][j]);
+      if (env.model.departures[7][j].queue <= 1) begin
+        shared.push_back(env.model.departures[7][j]);
+        shared_starts.push_back(env.model.departure_starts[7][j]);
+      end
       env.model.departures[7] = shared;
+      env.model.departure_starts[7] = shared_starts;
     end
-    tests.check_drr(7, quantum, 1000, visits, bytes);
+    tests.check_drr(7, quantum, 1000, 400000.0, visits, bytes);
     tb_info($sformatf(
             "deficit round robin %s: %0d and %0d visits, %0d and %0d bytes",
             when,
