@@ -63,7 +63,8 @@ frames with a host over AXI4-Stream.
   a drop of lower-class frames that fit no gap of the table, and a scrubber
   for frames of streams no longer routed. The seek after a start passes over
   every entry within the activation margin, so frames committed before the
-  start cannot delay an entry.
+  start cannot delay an entry. After a step, a time set or a cycle length
+  change, lower classes wait until the seek has found the next entry.
 - Reconfiguration: a hardware validator (sorted offsets, spacing, windows
   against entries, routing, the transition between banks), commits at a named
   cluster cycle with refusal codes and abort, a commit refused while a shadow
