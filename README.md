@@ -126,22 +126,24 @@ same for the whole run.
 
 | Target | What it does | Wall time in `make ci` | CPU time |
 |---|---|---|---|
-| `make lint` | Verilator `-Wall` and slang on `hg_top` | 0:18 | 0:18 |
-| `make elab` | Yosys reads the design and rejects latches, loops and bad nets | 0:39 | 0:45 |
+| `make lint` | Verilator `-Wall` and slang on `hg_top` | 0:45 | 0:23 |
+| `make elab` | Yosys reads the design and rejects latches, loops and bad nets | 1:12 | 0:51 |
 | `make test` | Unit testbenches and every top-level test | in `make ci` taken from the coverage run | |
-| `make coverage` | Line and branch coverage of `rtl/` over every test, and the test plan's cover points; in `make ci` also the test verdicts | 19:34 | 73:49 |
-| `make formal` | SymbiYosys proofs, 17 tasks | 0:01 to 4:23 per task | 17:41 in all |
-| `make mutants` | Planted one-line faults, each run against its test | 11:39 | 19:07 |
+| `make coverage` | Line and branch coverage of `rtl/` over every test, and the test plan's cover points; in `make ci` also the test verdicts | 29:39 | 82:03 |
+| `make formal` | SymbiYosys proofs, 17 tasks | 0:01 to 9:54 per task | 15:57 in all |
+| `make mutants` | Planted one-line faults, each run against its test | 17:07 | 20:13 |
 | `make test-long` | The long throughput runs, outside CI | | about 17 and 8 minutes |
 | `make synth`, `make synth-unit UNIT=<unit>`, `make pnr`, `make gl-synth`, `make gl` (`make gl-reset` and `make gl-forwarding`), `make gl-rtl` | Synthesis and timing, layout and gate-level tests (see `syn/README.md`) | outside CI | |
 
 The times are from `bash .ci/run` with an empty `HOME` and `CI_JOBS=6` on
-the final sources, on an 8-core machine that also ran one layout on two
-threads. `make ci` took 19:34 of wall time and 111.7 CPU minutes (user and
-system), and it ran 60 top-level tests and 11 unit testbench
-configurations. On two cores (`taskset -c 0,1`, `CI_JOBS=2`) with the
-Debian packages already installed, `bash .ci/run` took 53:25 of wall time
-and `make ci` 105.8 CPU minutes.
+the final sources, on an 8-core machine that also ran layouts and a
+synthesis. `bash .ci/run` took 29:47 of wall time, and `make ci` took 29:40
+and 119.5 CPU minutes (user and system). It ran 64 top-level tests and 11
+unit testbench configurations. On two cores (`taskset -c 0,1`, `CI_JOBS=2`)
+with the Debian packages already installed, `bash .ci/run` took 53:25 of
+wall time on the sources before `step_guard`, `sync_step_collections`,
+`register_access` and `admission_limits` were added, when `make ci` took
+105.8 CPU minutes. It was not run on two cores again.
 
 ## Measured results
 
@@ -165,11 +167,11 @@ corner. Targets are the requirements'.
 | Residence time added to forwarded sync frames under load, time set while queued | within 6.4 ns | worst 2.65 ns | `make test-sync_residence` |
 | Core clock, post-synthesis, per unit | 575 MHz | each of the eleven units synthesized alone meets setup at the slow corner, least slack +32 ps (table in `syn/README.md`) | `make synth-unit UNIT=...` |
 | Planted one-line faults caught | 30, at most two waived | 43 rows: 39 killed, 2 proved equivalent (M07 by eqy, M05 at its outputs by a miter), 2 waived | `make mutants` |
-| RTL lines and branches run by all tests, and the test plan's cover points | 90% of lines and of branches, every cover point | 98.7% of lines, 98.1% of branches, 44 of 44 cover points | `make coverage` |
+| RTL lines and branches run by all tests, and the test plan's cover points | 90% of lines and of branches, every cover point | 99.1% of lines, 98.0% of branches, 45 of 45 cover points | `make coverage` |
 
 Proofs from `make formal` (SymbiYosys), each at the reduced size given in
 its `.sby` file, one make target per task (`make formal-<task>`). Every task
-passed in the last `make ci`. The longest took 4:23 of wall time (`formal-overlap-narrow`):
+passed in the last `make ci`. The longest took 9:54 of wall time (`formal-overlap-narrow`):
 
 | Property | Result |
 |---|---|
