@@ -165,7 +165,7 @@ corner. Targets are the requirements'.
 | 69-byte frames on all eight ports | line rate | 14.032 to 14.046 Mframes/s per port, none lost | `make test-line_rate_69` |
 | Ingress timestamp error, links drifting by ppm | within 5.2 ns | +0.79 to +3.08 ns | `make test-timestamps` |
 | Residence time added to forwarded sync frames under load, time set while queued | within 6.4 ns | worst 2.65 ns | `make test-sync_residence` |
-| Core clock, post-synthesis, per unit | 575 MHz | each of the eleven units synthesized alone meets setup at the slow corner, least slack +32 ps (table in `syn/README.md`) | `make synth-unit UNIT=...` |
+| Core clock, post-synthesis, per unit | 575 MHz | ten of the eleven units synthesized alone meet setup at the slow corner, least slack +37.1 ps; `hg_egress_lane` fails by 31.1 ps on a path from input to output port (table in `syn/README.md`) | `make synth-unit UNIT=...` |
 | Planted one-line faults caught | 30, at most two waived | 43 rows: 39 killed, 2 proved equivalent (M07 by eqy, M05 at its outputs by a miter), 2 waived | `make mutants` |
 | RTL lines and branches run by all tests, and the test plan's cover points | 90% of lines and of branches, every cover point | 99.1% of lines, 98.0% of branches, 45 of 45 cover points | `make coverage` |
 
@@ -186,12 +186,14 @@ Each property also runs as concurrent SVA in every top-level test
 `hg_tb_epoch_check.sv`, `hg_tb_guard_check.sv` and `hg_tb_slot_check.sv`).
 
 Synthesis, layout and gate-level results per unit, each with its make
-target, are tabulated in `syn/README.md`. Each of the eleven units of
-`hg_top` synthesized alone at production size meets setup at the slow corner
-after pre-placement buffering, with the least slack in `hg_egress_lane` (+32 ps) and
-`hg_buffer_manager` (+37.1 ps). The queue manager meets setup with +186.7 ps. After
-synthesis, with ideal clocks, hold fails only at flops of `hg_mac` that drive
-its output ports directly (-26 ps).
+target, are tabulated in `syn/README.md`. Ten of the eleven units of
+`hg_top` synthesized alone at production size meet setup at the slow corner
+after pre-placement buffering, with the least slack in `hg_buffer_manager`
+(+37.1 ps). `hg_egress_lane` fails by 31.1 ps on a path from its input
+`qhead_i` through the lower-class selection to its output `fetch_o`, timed
+with the budget of 20 % of the period at each port, and its worst path
+between flops has +315.4 ps. After synthesis, with ideal clocks, hold fails
+only at flops of `hg_mac` that drive its output ports directly (-25.5 ps).
 
 ## Sign-off
 
