@@ -197,42 +197,46 @@ only at flops of `hg_mac` that drive its output ports directly (-25.5 ps).
 
 ## Sign-off
 
-The design is not signed off for release 1.0. The whole design fails setup
-at the slow corner, and some units have not passed layout.
+The design is not signed off for release 1.0. The whole design has not been
+synthesized on the current sources, `hg_egress_lane` synthesized alone fails
+setup at a path between two of its ports, and several units have not passed
+layout.
 
 | Step | Result | Make target |
 |---|---|---|
-| Whole design synthesized and timed at full size | fails setup at the slow corner by 388.9 ps after pre-placement buffering, on the sources before the one-hot held-cell selects (1,167,890 cells, 836,501 um2); hold fails by 20.8 ps at the fast corner at output ports; not run on the current sources | `make synth` |
-| Units synthesized alone at full size | each of the eleven units synthesized alone meets setup at the slow corner, the least slack +32 ps (`hg_egress_lane`); `hg_scrubber` and `hg_host_port` are synthesized only by their layouts | `make synth-unit UNIT=...` |
-| Layout of `hg_scrubber`, `hg_host_port`, `hg_mac`, `hg_time_base`, `hg_reconfig`, `hg_sync`, `hg_egress_lane` (dispatch tables at 1,024 entries) | each passes: every net routed, 0 router DRC violations, no negative setup or hold slack at either corner (table in `syn/README.md`); `hg_sync` was laid out on the sources before its first close from a mark below D, and synthesized alone on the current sources it meets setup at +170.4 ps | `make pnr-unit UNIT=...` |
-| Layout of the other six units | not laid out on the current sources and constraints; `hg_classifier` failed detailed placement at the general settings (523 cells left unplaced among its 232 register files) and now has a longer placement move, not yet run through (table in `syn/README.md`) | `make pnr` |
-| Reduced netlist started from X in Icarus leaves reset with every control output known | passes on the current RTL, `READY` at core cycle 542 | `make gl-reset` |
-| Reduced netlist passes the gate-level forwarding test | passes on the current RTL, 5 of 5 frames in 1,660 core cycles | `make gl-forwarding` |
+| Whole design synthesized and timed at full size | not run on the current sources; the last run, on the sources before the one-hot held-cell selects, failed setup at the slow corner by 388.9 ps after pre-placement buffering (1,167,890 cells, 836,501 um2) and hold by 20.8 ps at the fast corner at output ports | `make synth` |
+| Units synthesized alone at full size | ten of the eleven units meet setup at the slow corner, the least slack +37.1 ps (`hg_buffer_manager`); `hg_egress_lane` fails by 31.1 ps from its input `qhead_i` to its output `fetch_o` under the port budgets; `hg_scrubber` and `hg_host_port` are synthesized only by their layouts | `make synth-unit UNIT=...` |
+| Layout of `hg_scrubber`, `hg_host_port`, `hg_mac`, `hg_time_base`, `hg_reconfig`, `hg_ingress_port`, `hg_sync` and `hg_egress_lane` (dispatch tables at 1,024 entries) | each passes: every net routed, 0 router DRC violations, no negative setup or hold slack at either corner (table in `syn/README.md`); `hg_egress_lane` was laid out on the sources before the lower-class hold after a step | `make pnr-unit UNIT=...` |
+| Layout of `hg_policer` | fails after two attempts: global routing overflowed at the general settings, and with the settings of `hg_mac` detailed routing outgrew the machine's 23 GB at 20 % of its first pass (setup -110.5 ps after global routing) | `make pnr-unit UNIT=hg_policer` |
+| Layout of `hg_classifier` | fails after two attempts: detailed placement left 523 cells unplaced at the general settings, and with a longer placement move the clock tree's legalization left 77 cells unplaced among its 232 register files (setup -540.3 ps after placement) | `make pnr-unit UNIT=hg_classifier` |
+| Layout of `hg_queue_manager` at 512 cells, 64 streams and two ports | passes | `make pnr-unit UNIT=hg_queue_manager` |
+| Layout of `hg_buffer_manager` and `hg_mgmt` at reduced sizes | not finished; the first layout of `hg_mgmt` was stopped for lack of memory while another routing ran beside it | `make pnr-unit UNIT=...` |
+| Reduced netlist started from X in Icarus leaves reset with every control output known | passes on the netlist of the current sources, `READY` at core cycle 542 | `make gl-reset` |
+| Reduced netlist passes the gate-level forwarding test | passes on the netlist of the current sources, 5 of 5 frames in 1,660 core cycles | `make gl-forwarding` |
 | The same two tests on the RTL at the reduced sizes | both pass, `READY` at core cycle 542, 5 of 5 frames | `make gl-rtl` |
 
 `make pnr` lays out every unit of `hg_top` but the reset synchronizers and
-the transmit cycle counter, one at a time from the one `config.mk` and SDC,
-smallest first. `hg_buffer_manager`, `hg_queue_manager` and `hg_mgmt` are
-above 40,000 cells and are laid out at reduced sizes: 512 cells for the
-buffer, 512 cells, 64 streams and two ports for the queue manager and 64
-streams for the management unit (`syn/README.md`). `hg_egress_lane`, at
-51,219 cells after layout, is laid out at production size, so the dispatch
-table is laid out at its full 1,024 entries. Each routed unit is timed with its extracted
-parasitics and propagated clocks at both corners, and `syn/check_layout.py`
-fails it when the flow did not finish or a report is missing, on any
-unrouted net, router DRC violation or negative slack, on a clock at another
-period, and on an unconstrained port or register. The reduced netlist of the
-gate-level targets has two ports, 512 cells, 16 streams, 8 buckets and 16
-entries (`make gl-synth`).
+the transmit cycle counter, one at a time from the one `config.mk` and SDC.
+`hg_buffer_manager`, `hg_queue_manager` and `hg_mgmt` are above 40,000 cells
+and are laid out at reduced sizes: 512 cells for the buffer, 512 cells, 64
+streams and two ports for the queue manager and 64 streams for the
+management unit. `hg_egress_lane`, at 51,219 cells after layout, is laid out
+at production size. Each routed unit is timed with its extracted parasitics
+and propagated clocks at both corners, and `syn/check_layout.py` fails it
+when the flow did not finish or a report is missing, on any unrouted net,
+router DRC violation or negative slack, on a clock at another period, and
+on an unconstrained port or register. The reduced netlist of the gate-level
+targets has two ports, 512 cells, 16 streams, 8 buckets and 16 entries
+(`make gl-synth`).
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
 | `make synth` on the whole design | Not closed after two attempts. The better run, on older sources, failed setup at the slow corner by 188.8 ps at a path that has since been fixed. The second, on the sources before the one-hot held-cell selects, synthesized the whole design at production size to 1,167,890 cells and 2,571 register files (836,501 um2) in 3 h 48 min with a peak of 8.6 GB, and failed setup by 388.9 ps (total -1,475.4 ns) and hold at the fast corner by 20.8 ps at output ports. Its three worst setup paths ran from the registered queue select of queue port 0 to its per-queue, per-ingress-port held-cell counts through a chain of some thirty fanout buffers, and the report does not list the paths behind them. Each held-cell counter now adds and subtracts under its own registered one-hot select, and the queue port (+338.1 ps) and queue manager (+186.7 ps) synthesized alone meet setup, but the whole design has not been synthesized again. A miter of the queue port before and after that change, run outside the repository at production size, proved its outputs equal cycle for cycle by k-induction, with both copies reading one model of the link RAM and their unreset registers starting equal. |
-| `make pnr` | Not passed. `hg_scrubber`, `hg_host_port`, `hg_mac`, `hg_time_base`, `hg_reconfig`, `hg_sync` and `hg_egress_lane` pass. `hg_mac` passes with a hold repair margin, after a layout without it failed hold at the fast corner by 2.9 ps at two output ports. The units whose row in the layout table reads not run have not been laid out on the current sources and constraints, because each takes one to three hours and the detailed routing of one of them holds 11 to 19 GB, so only one runs at a time. The detailed routing of `hg_ingress_port` held 12.6 GB early in its first pass beside another routing and was stopped, so it needs the machine to itself. The detailed routing of `hg_egress_lane` at production size holds 18.9 GB, so it too needs the machine to itself. The layout of `hg_sync` predates a change of its close-point logic (a mark below D) and has not been run again. |
+| `make pnr` | Not passed. `hg_scrubber`, `hg_host_port`, `hg_mac`, `hg_time_base`, `hg_reconfig`, `hg_ingress_port`, `hg_sync` and `hg_egress_lane` pass. `hg_mac` passes with a hold repair margin, at +3.0 ps of hold at the fast corner. `hg_policer` and `hg_classifier` fail after two attempts each (rows in the layout table of `syn/README.md`). `hg_queue_manager` passes at its reduced size. The layouts of `hg_buffer_manager` and `hg_mgmt` at their reduced sizes have not finished: the first routing of `hg_mgmt` grew to 18 GB at 20 % of its first pass beside another routing and was stopped for lack of memory. The detailed routing of a unit holds 7 to 19 GB on this machine and grows through its first pass, so only one runs at a time, and `hg_egress_lane` at production size (18.9 GB) needs the machine to itself. Its layout predates the lower-class hold after a step, which adds a flop and a gate to the guard inputs, and its synthesis alone on the current sources fails setup by 31.1 ps at a path from input to output port (`make synth-unit UNIT=hg_egress_lane`), so the lower-class selection between `qhead_i` and `fetch_o` needs a register or a smaller budget agreed with the queue manager. |
 | Gate-level tests | The top-level testbench of `dv/tb` needs eight ports and is not run on a netlist. The reduced netlist runs only `make gl-reset` and `make gl-forwarding`, without delays. |
-| Hold at output ports | -26 ps in `hg_mac` (88 endpoints: `rx_count_gray_o`, `xgmii_txd_o`, `xgmii_txc_o`) on flops that drive an output port directly, after synthesis with ideal clocks. The output delays count from the clock's arrival at a flop of the unit, so in layout these ports need about 64 ps of path after their flop, which hold repair adds. |
+| Hold at output ports | -25.5 ps (total -2,220.9 ps) in `hg_mac` at `rx_count_gray_o`, `xgmii_txd_o` and `xgmii_txc_o`, on flops that drive an output port directly, after synthesis with ideal clocks. The output delays count from the clock's arrival at a flop of the unit, so in layout these ports need about 64 ps of path after their flop, which hold repair adds (+3.0 ps in the layout of `hg_mac`). |
 | Queue discard double fault | A multicast frame whose copies are discarded in two queues, by two independent uncorrectable queue link errors while it is queued on both, is counted by both discards. `LOST_CELLS` then reads up to that frame's cells too high while other frames are in use, and the admission charge of its ingress port and class up to as many cells too low. Both are exact again once the buffer drains. The limits are specified under Queue link errors and checked by `queue_ecc_double_fault`. |
 | Bounded proofs | Buffer conservation passes to depth 32, the overlap check that the entry resolved next lies after the lower-class frames ahead of it to depth 28 (32 in a narrowed environment), the dispatcher's own invariants to depth 20 and `hg_slots.sby` to depth 18. The guard arithmetic, the epoch properties, the cuckoo move check, the slot outcome checks and the overlap checks on guarded commits and sent TT frames are proved by k-induction. The resolution check and the dispatcher's invariants cannot be proved in a harness that bounds neither the slot answer nor the egress port's acceptance: an entry held about 2^31 ns behind a scrub discard reaches the 32-bit compare with a wrapped time, and with the egress port always ready the wire projection can run ahead of time without bound. The buffer proof would need invariants over its linked free lists, which are not written. The proofs read the RTL with `SYNTHESIS` defined, so the RTL's own concurrent `HG_ASSERT` properties are checked only in simulation, and only the `HG_INVARIANT` forms and the harness assertions are proved. Each `.sby` file gives its reason. |
 | Lower-class frames across a step | A lower-class frame committed before a step, a time set or a cycle length change was guarded against the old timeline and keeps its place on the wire, so an entry due within about 7.4 us of that instant can still start late (counted `LATE_LAUNCH`; a sync frame is then cut, as `sync_late_launch` shows). Frames committed after it wait until the seek ends and are guarded (`step_guard`), and entries 12,288 ns or more after the position is valid again are on time. After a time set, or while the rate is corrected, the guard can be up to 1 ns stricter than its written rule (specified). |
