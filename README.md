@@ -234,7 +234,7 @@ targets has two ports, 512 cells, 16 streams, 8 buckets and 16 entries
 | Item | Reason |
 |---|---|
 | `make synth` on the whole design | Not closed after two attempts. The better run, on older sources, failed setup at the slow corner by 188.8 ps at a path that has since been fixed. The second, on the sources before the one-hot held-cell selects, synthesized the whole design at production size to 1,167,890 cells and 2,571 register files (836,501 um2) in 3 h 48 min with a peak of 8.6 GB, and failed setup by 388.9 ps (total -1,475.4 ns) and hold at the fast corner by 20.8 ps at output ports. Its three worst setup paths ran from the registered queue select of queue port 0 to its per-queue, per-ingress-port held-cell counts through a chain of some thirty fanout buffers, and the report does not list the paths behind them. Each held-cell counter now adds and subtracts under its own registered one-hot select, and the queue port (+338.1 ps) and queue manager (+186.7 ps) synthesized alone meet setup, but the whole design has not been synthesized again. A miter of the queue port before and after that change, run outside the repository at production size, proved its outputs equal cycle for cycle by k-induction, with both copies reading one model of the link RAM and their unreset registers starting equal. |
-| `make pnr` | Not passed. `hg_scrubber`, `hg_host_port`, `hg_mac`, `hg_time_base`, `hg_reconfig`, `hg_ingress_port`, `hg_sync` and `hg_egress_lane` pass. `hg_mac` passes with a hold repair margin, at +3.0 ps of hold at the fast corner. `hg_policer` and `hg_classifier` fail after two attempts each (rows in the layout table of `syn/README.md`). `hg_queue_manager` passes at its reduced size. The layouts of `hg_buffer_manager` and `hg_mgmt` at their reduced sizes have not finished: the first routing of `hg_mgmt` grew to 18 GB at 20 % of its first pass beside another routing and was stopped for lack of memory. The detailed routing of a unit holds 7 to 19 GB on this machine and grows through its first pass, so only one runs at a time, and `hg_egress_lane` at production size (18.9 GB) needs the machine to itself. Its layout predates the lower-class hold after a step, which adds a flop and a gate to the guard inputs, and its synthesis alone on the current sources fails setup by 31.1 ps at a path from input to output port (`make synth-unit UNIT=hg_egress_lane`), so the lower-class selection between `qhead_i` and `fetch_o` needs a register or a smaller budget agreed with the queue manager. |
+| `make pnr` | Not passed. `hg_scrubber`, `hg_host_port`, `hg_mac`, `hg_time_base`, `hg_reconfig`, `hg_ingress_port`, `hg_sync` and `hg_egress_lane` pass. `hg_mac` passes with a hold repair margin, at +3.0 ps of hold at the fast corner. `hg_policer` and `hg_classifier` fail after two attempts each (rows in the layout table of `syn/README.md`). `hg_queue_manager` passes at its reduced size. `hg_mgmt` at its reduced size fails after two attempts: its detailed routing grew by about 7 GB for each tenth of its first pass and finished neither time (best figures after global routing, setup +113.7 ps and hold -2.4 ps). The layout of `hg_buffer_manager` at its reduced size has had one attempt, stopped in global routing, and it failed setup by 252.3 ps after clock tree synthesis at the share lookup of buffer admission. The detailed routing of a unit holds 7 to 21 GB on this machine and grows through its first pass, so only one runs at a time, and `hg_egress_lane` at production size (18.9 GB) needs the machine to itself. Its layout predates the lower-class hold after a step, which adds a flop and a gate to the guard inputs, and its synthesis alone on the current sources fails setup by 31.1 ps at a path from input to output port (`make synth-unit UNIT=hg_egress_lane`), so the lower-class selection between `qhead_i` and `fetch_o` needs a register or a smaller budget agreed with the queue manager. |
 | Gate-level tests | The top-level testbench of `dv/tb` needs eight ports and is not run on a netlist. The reduced netlist runs only `make gl-reset` and `make gl-forwarding`, without delays. |
 | Hold at output ports | -25.5 ps (total -2,220.9 ps) in `hg_mac` at `rx_count_gray_o`, `xgmii_txd_o` and `xgmii_txc_o`, on flops that drive an output port directly, after synthesis with ideal clocks. The output delays count from the clock's arrival at a flop of the unit, so in layout these ports need about 64 ps of path after their flop, which hold repair adds (+3.0 ps in the layout of `hg_mac`). |
 | Queue discard double fault | A multicast frame whose copies are discarded in two queues, by two independent uncorrectable queue link errors while it is queued on both, is counted by both discards. `LOST_CELLS` then reads up to that frame's cells too high while other frames are in use, and the admission charge of its ingress port and class up to as many cells too low. Both are exact again once the buffer drains. The limits are specified under Queue link errors and checked by `queue_ecc_double_fault`. |

@@ -132,9 +132,9 @@ synthesized only by their layouts.
 | `hg_policer` | production | 60,709 before routing | 15,195 | | | -110.5 after global routing | +28.8 after global routing | fails: detailed routing outgrew the machine's 23 GB at 20 % of its first pass |
 | `hg_classifier` | production | 79,968 before clock tree synthesis | | | | -540.3 after placement | | fails: the clock tree's legalization left 77 cells unplaced among its 232 register files, after detailed placement with `DETAIL_PLACEMENT_ARGS` passed |
 | `hg_egress_lane` | production, port 0 | 51,219 | 11,481 | 50,560, 0 | 0 | +17.8 | +17.8 | pass, on the sources before the lower-class hold after a step |
-| `hg_buffer_manager` | `CELLS` 512 | | | | | | | not finished: its first layout had reached clock tree synthesis when these results were written |
+| `hg_buffer_manager` | `CELLS` 512 | 109,618 after clock tree synthesis | | | | -252.3 after clock tree synthesis | +0.1 after clock tree synthesis | not finished after one attempt: global routing was still removing overflow when the run was stopped. The failing path runs from `share_i` through the share lookup to `u_admission.reserved_below_q` |
 | `hg_queue_manager` | `CELLS` 512, `STREAMS` 64, `QUEUE_PORTS` 2, `SLOT_PORTS` 2 | 57,472 | 10,157 | 56,091, 0 | 0 | +230.2 | +20.0 | pass |
-| `hg_mgmt` | `STREAMS` 64 | | | | | | | not finished: the first attempt was stopped for lack of memory at 18 GB, 20 % into its first routing pass, when a second routing ran beside it; the second was still routing when these results were written |
+| `hg_mgmt` | `STREAMS` 64 | 78,564 before routing | 12,301 | 76,790, not routed | | +113.7 after global routing | -2.4 after global routing | fails after two attempts: detailed routing grew by about 7 GB for each tenth of its first pass, to 18 GB at 20 % beside another routing and to 20.8 GB at 40 % alone, and neither finished |
 
 Layout cells include tap cells and exclude fill. Hold at the slow corner and
 setup at the fast corner are positive in every routed unit. A unit whose
