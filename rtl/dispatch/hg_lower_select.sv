@@ -37,8 +37,8 @@ module hg_lower_select
   localparam logic [DEFICIT_W-1:0] DEFAULT_QUANTUM = 17'd1518;
   localparam logic [DEFICIT_W-1:0] DEFICIT_LIMIT = 17'd74751;
 
-  // link RAM read and SECDED decode in the queue manager
-  localparam int unsigned HEAD_FETCH_CYCLES = 2;
+  // link RAM read and SECDED decode in the queue manager, and the head register
+  localparam int unsigned HEAD_FETCH_CYCLES = 3;
 
   // gap and launch error after a frame, and its preamble, SFD and FCS
   localparam logic signed [31:0] GUARD_NS = 32'sd20;
@@ -75,6 +75,22 @@ module hg_lower_select
     end
   end
 
+  // The heads are taken through a register, so no path runs from the queue
+  // manager's head flops through the selection and back to its pop inputs.
+  // A popped head is hidden in the cycle in which the queue manager hides it,
+  // and a head that was not popped does not change, so the register never
+  // offers a frame that has left its queue.
+  hg_qhead_t [HG_QUEUES-1:0] head_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q <= '0;
+    end else begin
+      head_q <= qhead_i;
+      if (deq_valid_o) head_q[deq_queue_o].valid <= 1'b0;
+    end
+  end
+
   // heads that fit no usable gap
   logic      [HG_QUEUES-1:0] over;
   logic                      drop_valid;
@@ -84,8 +100,8 @@ module hg_lower_select
     drop_valid = 1'b0;
     drop_queue = '0;
     for (int q = 0; q < HG_QUEUES; q++) begin
-      over[q] = gap_enable_i && qhead_i[q].valid &&
-          $signed({2'b00, qhead_i[q].length}) > gap_limit_q;
+      over[q] = gap_enable_i && head_q[q].valid &&
+          $signed({2'b00, head_q[q].length}) > gap_limit_q;
     end
     for (int q = HG_QUEUES - 1; q >= 0; q--) begin
       if (over[q]) begin
@@ -103,7 +119,7 @@ module hg_lower_select
     strict_valid = 1'b0;
     strict_queue = '0;
     for (int i = 5; i >= 0; i--) begin
-      if (qhead_i[STRICT_ORDER[i]].valid) begin
+      if (head_q[STRICT_ORDER[i]].valid) begin
         strict_valid = 1'b1;
         strict_queue = STRICT_ORDER[i];
       end
@@ -130,7 +146,7 @@ module hg_lower_select
     assign quantum[q] = drr_quantum_i[q] == '0 ? DEFAULT_QUANTUM : DEFICIT_W'(drr_quantum_i[q]);
   end
 
-  assign turn_head = qhead_i[hg_queue_t'(turn_q)];
+  assign turn_head = head_q[hg_queue_t'(turn_q)];
   assign drr_ready = !strict_valid && turn_head.valid && !fresh_q
                   && deficit_q[turn_q] >= DEFICIT_W'(turn_head.length);
 
@@ -149,8 +165,8 @@ module hg_lower_select
 
   assign pick_valid = strict_valid || drr_ready;
   assign pick_queue = strict_valid ? strict_queue : hg_queue_t'(turn_q);
-  assign pick = qhead_i[pick_queue];
-  assign drop = qhead_i[drop_queue];
+  assign pick = head_q[pick_queue];
+  assign drop = head_q[drop_queue];
   assign pick_fits = commit_ready_i && $signed({2'b00, pick.length}) <= limit_i;
   assign pick_offer = pick_valid && pick_fits && !drop_valid;
 
@@ -189,11 +205,11 @@ module hg_lower_select
   assign commit_launch_o = pick.is_sync || floor_i;
   assign commit_length_o = pick.length;
 
-  // After a pop the queue manager hides the head for HEAD_FETCH_CYCLES while
-  // it reads and decodes the next link word. The turn and the deficit are
-  // held through that window, because only a head that is still invalid
-  // afterwards means an empty queue. A head about to be dropped for its gap
-  // holds them too.
+  // After a pop the head stays hidden for HEAD_FETCH_CYCLES while the queue
+  // manager reads and decodes the next link word and the head register takes
+  // it. The turn and the deficit are held through that window, because only
+  // a head that is still invalid afterwards means an empty queue. A head
+  // about to be dropped for its gap holds them too.
   for (genvar q = 0; q < 2; q++) begin : g_refill
     assign refilling[q] = refill_q[q] != '0 || over[q];
   end
@@ -220,7 +236,7 @@ module hg_lower_select
 
     // a queue that empties loses its deficit
     for (int q = 0; q < 2; q++) begin
-      if (!qhead_i[q].valid && !refilling[q]) deficit_d[q] = '0;
+      if (!head_q[q].valid && !refilling[q]) deficit_d[q] = '0;
     end
   end
 
@@ -257,6 +273,10 @@ module hg_lower_select
   `HG_ASSERT(a_pop_shown, clk_i, rst_ni, deq_valid_o |=> !qhead_i[$past(deq_queue_o)
                                          ].valid || qhead_i[$past(deq_queue_o)].handle != $past
                                          (offer_o.handle))
+
+  for (genvar q = 0; q < HG_QUEUES; q++) begin : g_head_check
+    `HG_INVARIANT(a_head_current, clk_i, rst_ni, !head_q[q].valid || head_q[q] == qhead_i[q])
+  end
 
   // deficits
   `HG_INVARIANT(a_deficit_bound, clk_i, rst_ni,
