@@ -576,3 +576,28 @@ and medium for a missed budget or target.
      - Top-level test ``register_access`` (one injection into the buffer data
        under a unicast frame, one into the queue links under a BE backlog,
        each logged exactly once).
+   * - R7-10
+     - ``hg_egress_lane`` synthesized alone missed setup at the slow corner by
+       31.1 ps on a path from ``qhead_i`` through the lower-class selection
+       to ``fetch_o``, timed with the budget of 20 % of the period at each
+       port. In the whole design the same logic lies between the head flops
+       of the queue manager and its pop inputs (``deq_valid_o``,
+       ``deq_queue_o``), a path through two units.
+     - medium
+     - The lower-class selection takes the queue heads through a register. A
+       popped head is cleared in that register in the cycle in which the
+       queue manager hides it, so the frame is not offered again, and deficit
+       round robin holds its turn and deficit for three cycles after a pop,
+       one more than before. A frame that reaches an empty queue is chosen
+       one core cycle later, and no figure of the specification changes.
+       Assertion ``a_head_current`` checks that every valid head in the
+       register equals the queue manager's.
+     - ``make synth-unit UNIT=hg_egress_lane``: setup +125.6 ps at the slow
+       corner, on a path from the gap limit register through the gap drop
+       check to ``fetch_o``. Top-level tests ``class_order`` (``TEST_SEED``
+       1, 2, 3, 5, 7 and 9, and mutant M45 still fails it),
+       ``throughput_random``, ``throughput_mix`` and ``buffer_exhaustion``
+       (transmit gap while backlogged), ``line_rate_64``, ``line_rate_69``,
+       ``forwarding``, ``tt_guard``, ``tt_accuracy``, ``tt_gap_drop``,
+       ``tt_empty_gap`` and ``step_guard``, and the dispatch unit testbench
+       in both configurations.
