@@ -305,6 +305,7 @@ endclass
 
 class hg_axis_driver;
   virtual hg_axis_if vif;
+  virtual hg_tb_ctrl_if ctrl;
   hg_frame           pending      [$];
   hg_frame_sink      sink;
   int unsigned       idle_percent;
@@ -337,6 +338,9 @@ class hg_axis_driver;
       end
       frame = pending.pop_front();
       busy  = 1'b1;
+
+      // tvalid from this falling edge puts the first beat into the aimed cycle
+      if (frame.host_aim >= 0) while (ctrl.core_cycles < frame.host_aim) @(negedge vif.clk);
       beats = frame.host_keep.size() > 0 ? frame.host_keep.size() : (frame.data.size() + 7) / 8;
       next_byte = 0;
       for (int unsigned beat = 0; beat < beats; beat++) begin
@@ -370,6 +374,7 @@ class hg_axis_driver;
           fire = vif.tready;
           if (fire && beat == 0) begin
             frame.start_time = $realtime;
+            if (ctrl != null) frame.host_cycle = ctrl.core_cycles;
             if (sink != null) sink.ingress_started(frame, 8);
           end
           @(negedge vif.clk);

@@ -418,6 +418,7 @@ class hg_env extends hg_frame_sink;
     bus = new(axil_vif);
     api = new(bus, model);
     host_driver = new(host_in_vif);
+    host_driver.ctrl = ctrl_vif;
     host_monitor = new(host_out_vif);
     host_monitor.pcap = new($sformatf("%s/%s_port8.pcap", capture_dir, test_name));
     for (int port = 0; port < 8; port++) begin
@@ -449,7 +450,7 @@ class hg_env extends hg_frame_sink;
   // admission runs in end-of-frame order, so predict when the last byte is in
   virtual function void ingress_started(hg_frame frame, int port);
     realtime duration;
-    if (!predicting) return;
+    if (!predicting || frame.unseen) return;
     if (port == HostPort && frame.host_keep.size() > 0)
       duration = real'(frame.host_keep.size()) * ctrl_vif.core_period;
     else if (port == HostPort) duration = real'((frame.data.size() + 7) / 8) * ctrl_vif.core_period;

@@ -14,6 +14,7 @@ class hg_expect;
   bit               underrun_allowed;
   int               final_reason        = -1;
   real              arrival_ns;
+  bit               exact_arrival;
   realtime          queued_at;
 
   // a frame that may see either of two records has one outcome for each,
@@ -180,6 +181,9 @@ class hg_model;
   // time-triggered frames, when a schedule model is attached
   hg_tt_model            tt;
 
+  // time of every core cycle, when attached, gives host frames their exact arrival
+  hg_cycle_clock         exact_clock;
+
   function new();
     foreach (default_vid[p]) default_vid[p] = 1;
     buffer_trace = $test$plusargs("BUFFER_TRACE");
@@ -293,8 +297,7 @@ class hg_model;
 
   // The bucket of the bank that is not active is taken to refill at its own
   // rate as well, which the specification leaves open.
-  function void refill(int port, real now_ns);
-    int bank = active_bank;
+  function void refill(int bank, int port, real now_ns);
     if (!be_enable[bank][port]) bucket[bank][port] = real'(be_burst[bank][port]);
     else begin
       bucket[bank][port] += (now_ns - bucket_ns[bank][port]) / ns_per_cycle
@@ -320,6 +323,13 @@ class hg_model;
     outcome.ingress = ingress;
     outcome.queued_at = $realtime;
     outcome.arrival_ns = ns_at(frame.start_time);
+    // The specification stamps a host frame with the time of its first beat. As on the XGMII,
+    // that is taken to be the clock edge that samples the beat, which ends the cycle of the
+    // transfer and starts the next one, so the time is that of the cycle after the transfer.
+    if (ingress == HostPort && exact_clock != null && frame.host_cycle >= 0) begin
+      outcome.arrival_ns = real'(longint'(exact_clock.time_at(frame.host_cycle + 1) >> 32));
+      outcome.exact_arrival = 1'b1;
+    end
     if (ingress == HostPort) begin
       while (data.size() < 60) data.push_back(8'h00);
       if (frame.host_bad) status = ReasonCode;
@@ -344,7 +354,7 @@ class hg_model;
         // an idle or start character ends the frame, and its last four bytes
         // before the character count as its FCS
         if ((frame.code_char == 8'h07 || frame.code_char == 8'hfb) && frame.code_error_at >= 5
-            && frame.code_error_at < data.size())
+            && frame.code_error_at - 4 < data.size())
           data = data[0:frame.code_error_at-5];
       end
       else if (data.size() + 4 > 9216) status = ReasonOversize;
@@ -413,7 +423,8 @@ class hg_model;
     end else if (record.class_code >= ClassRc0) begin
       bit [31:0] arrival = 32'(longint'(outcome.arrival_ns));
       int slack = int'(arrival - (rc_next[outcome.stream] - record.rc_jitter));
-      bit near = real'(slack) > -policer_margin_ns && real'(slack) < policer_margin_ns;
+      bit near = !outcome.exact_arrival && real'(slack) > -policer_margin_ns
+          && real'(slack) < policer_margin_ns;
       if (rc_busy[outcome.stream] && slack < 0) begin
         outcome.allowed |= 16'(1 << ReasonRcPoliced);
         if (!near && !frame.allow_extra[ReasonForwarded]) begin
@@ -428,20 +439,19 @@ class hg_model;
         rc_busy[outcome.stream] = 1'b1;
       end
     end else begin
+      // the bucket of the frame's epoch
+      int bank = tt != null ? tt.bank_at(outcome.arrival_ns) : active_bank;
       real margin = 0.0;
-      refill(ingress, end_ns + admission_latency_ns);
+      refill(bank, ingress, end_ns + admission_latency_ns);
       // a bucket that never refills holds whole bytes, so its verdict is exact
-      if (be_rate[active_bank][ingress] != 0)
-        margin = real'(be_rate[active_bank][ingress]) / 65536.0 * 200.0 + 2.0;
-      if (be_enable[active_bank][ingress]
-          && bucket[active_bank][ingress] < real'(data.size()) - margin) begin
+      if (be_rate[bank][ingress] != 0) margin = real'(be_rate[bank][ingress]) / 65536.0 * 200.0 + 2.0;
+      if (be_enable[bank][ingress] && bucket[bank][ingress] < real'(data.size()) - margin) begin
         outcome.allowed = 16'(1 << ReasonBeRate) | frame.allow_extra;
         return;
       end
-      if (be_enable[active_bank][ingress]
-          && bucket[active_bank][ingress] < real'(data.size()) + margin)
+      if (be_enable[bank][ingress] && bucket[bank][ingress] < real'(data.size()) + margin)
         outcome.allowed |= 16'(1 << ReasonBeRate);
-      bucket[active_bank][ingress] -= real'(data.size());
+      bucket[bank][ingress] -= real'(data.size());
     end
 
     if (follow_reserved.exists(16 * ingress + record.class_code)

@@ -6,6 +6,7 @@ package hg_tb_pkg;
   `include "hg_tb_xgmii.svh"
   `include "hg_tb_axi.svh"
   typedef class hg_tt_model;
+  typedef class hg_cycle_clock;
   `include "hg_tb_model.svh"
   `include "hg_tb_env.svh"
   `include "hg_tb_tt.svh"

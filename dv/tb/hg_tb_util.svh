@@ -82,6 +82,16 @@ class hg_frame;
   // tuser bits that the switch ignores, driven on every beat, bit 0 only before the last
   bit          [15:0] host_user;
 
+  // host input: the core cycle aimed at for the first beat, and the one that took it
+  longint             host_aim       = -1;
+  longint             host_cycle     = -1;
+
+  // a frame whose start character takes the place of byte code_error_at, with no gap
+  hg_frame            restart;
+
+  // the receiver must ignore every byte of this frame
+  bit                 unseen;
+
   function new(const ref hg_bytes_t bytes);
     data = bytes;
   endfunction

@@ -30,14 +30,19 @@ class hg_xgmii_driver;
     pending.push_back(frame);
   endfunction
 
-  function void append_frame(hg_frame frame);
+  function void append_frame(hg_frame frame, bit immediate = 1'b0);
     longint unsigned next_free = position + lanes.size();
     longint unsigned start;
     hg_bytes_t on_wire;
     bit [31:0] fcs;
 
     // deficit idle count against the previous terminate
-    if (had_frame && terminate_position + 12 >= next_free) begin
+    if (immediate) begin
+      start = next_free;
+      if (start % 4 != 0)
+        tb_error($sformatf("port %0d: a restart falls on lane %0d, not on lane 0 or 4", port,
+                           start % 8));
+    end else if (had_frame && terminate_position + 12 >= next_free) begin
       longint unsigned nominal = terminate_position + 12;
       int remainder = int'(nominal % 4);
       if (remainder == 0) start = nominal;
@@ -53,7 +58,7 @@ class hg_xgmii_driver;
       start   = (next_free + 3) / 4 * 4;
       deficit = 0;
     end
-    if (frame.force_lane >= 0 && int'(start % 8) != frame.force_lane) start += 4;
+    if (!immediate && frame.force_lane >= 0 && int'(start % 8) != frame.force_lane) start += 4;
 
     while (position + lanes.size() < start) lanes.push_back(XgmiiIdle);
     frame.prepare_wire($realtime + vif.period / 2.0 + real'((start - position) / 8) * vif.period
@@ -69,6 +74,14 @@ class hg_xgmii_driver;
     fcs = crc32(on_wire, on_wire.size());
     if (frame.bad_fcs) fcs = ~fcs;
     for (int i = 0; i < 4; i++) on_wire.push_back(fcs[8*i+:8]);
+
+    // the next frame starts in place of byte code_error_at, which may be the terminate
+    if (frame.restart != null) begin
+      for (int i = 0; i < frame.code_error_at && i < on_wire.size(); i++)
+      lanes.push_back({1'b0, on_wire[i]});
+      append_frame(frame.restart, 1'b1);
+      return;
+    end
     foreach (on_wire[i]) begin
       if (i == frame.code_error_at) lanes.push_back({1'b1, frame.code_char});
       else lanes.push_back({1'b0, on_wire[i]});
