@@ -796,6 +796,38 @@ own checks.
        11,700 ns. The frames at 7,300 and 11,400 ns must be policed, which
        holds only when a frame inside the jitter allowance moves ``next``
        from ``next`` and a policed frame moves nothing.
+   * - ``policing_edges``
+     - RC policing and the BE buckets at their exact edges. Host frames are
+       placed in exact core cycles with the time base at its reset increment,
+       so frames 23 cycles apart arrive exactly 40 ns apart. A host frame
+       takes the time of the edge that samples its first beat, the cycle
+       after the transfer, and ``ARRIVAL`` of the host port must read that
+       time. Five RC streams with intervals of 520 to 2,001 ns and jitters
+       of 0 to 2,000 ns (one equal to its interval, one larger) are sent
+       frames exactly at ``next`` less the jitter, which conform, 1 ns
+       before it and one cycle before it, which are policed. An RC frame of
+       ``max_len`` plus one byte is forwarded from the host and from a link,
+       because ``max_len`` belongs to TT streams. An RC frame of 9,217 wire
+       bytes is ``OVERSIZE`` and moves nothing, and one of 9,216 bytes
+       conforms and moves ``next``. The schedule then runs a 100 us cycle
+       with empty tables and BE traffic into port 0, and two commits switch
+       between banks whose buckets do not refill. A host frame arriving in
+       the last cycle before the first boundary is refused by the bucket of
+       the old bank, one arriving in the first cycle of the second boundary
+       takes the 400 bytes that the bucket of bank 0 kept through the other
+       bank's epoch, and a 1,500-byte frame into port 6 that arrives 100 ns
+       before a boundary uses the old bank's bucket. Every frame's verdict
+       is checked against the one the stimulus was built for.
+   * - ``mac_start_in_frame``
+     - A start character inside a received frame on every port. A whole
+       frame that begins at that start character, in place of byte 64, 60 or
+       8 or of the terminate, with both frames started on lane 0 or 4 in
+       every pairing, must be ignored, and the cut frame counts as ``CODE``
+       with its bytes less four (60, 56, 4 and the whole frame). A start
+       character on any lane in the data or in the FCS, with the rest of the
+       frame after it, gives ``CODE`` in the same way and no further event.
+       The good frames between them are forwarded, and ``FREE_CELLS``
+       returns to its idle value.
 
 Unit testbenches and proofs
 ---------------------------

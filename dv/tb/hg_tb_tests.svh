@@ -2258,6 +2258,10 @@ class hg_test_runner;
         hg_limit_tests limits = new(tests);
         limits.run(name);
       end
+      "policing_edges", "mac_start_in_frame": begin
+        hg_policing_tests policing = new(tests);
+        policing.run(name);
+      end
       default: tb_error($sformatf("unknown test %s", name));
     endcase
     report(name, tests);
