@@ -6,6 +6,7 @@ package hg_tb_pkg;
   `include "hg_tb_xgmii.svh"
   `include "hg_tb_axi.svh"
   typedef class hg_tt_model;
+  typedef class hg_cycle_clock;
   `include "hg_tb_model.svh"
   `include "hg_tb_env.svh"
   `include "hg_tb_tt.svh"
@@ -25,6 +26,7 @@ package hg_tb_pkg;
   typedef class hg_audit_tests;
   typedef class hg_count_tests;
   typedef class hg_limit_tests;
+  typedef class hg_policing_tests;
   `include "hg_tb_tests.svh"
   `include "hg_tb_underrun.svh"
   `include "hg_tb_mgmt_cases.svh"
@@ -44,4 +46,5 @@ package hg_tb_pkg;
   `include "hg_tb_audit_tests.svh"
   `include "hg_tb_count_tests.svh"
   `include "hg_tb_limit_tests.svh"
+  `include "hg_tb_policing_tests.svh"
 endpackage
