@@ -341,6 +341,19 @@ take fresh observations, the synchronization unit empties its open
 collection, ignores records for 8,192 ns and works out its close points
 again. A step leaves the rate unchanged.
 
+Synchronized time counts modulo 2^64 ns. A step or set that would take it
+below 0 or past 2^64 - 1 wraps by 2^64, so a step back by more than the
+current time leaves it just below 2^64. The cluster cycle position is always
+that of the time as held, with cycle number floor(t / L) modulo 2^32 and
+t mod L ns within the cycle, where L is ``CYCLE_LEN``. When the time runs past
+2^64 - 1 and continues from 0, the wrap is handled as a step to the new time,
+except that the time bridges keep their observations, so cluster cycle 0 and
+integration cycle 0 start at the wrap. The cycles before it end early unless their length divides 2^64. The
+synchronization unit takes its mark modulo 2^64 and works out the close point
+from it. A close point that lies at or past 2^64, or that follows a mark that
+wrapped, is never reached, and ``SYNC_COLLECTION`` shows its number until the
+wrap places the next close.
+
 While the reconfiguration controller holds steps (from shortly before the
 commit point of an armed commit until just after its epoch flip, in the core
 cycles given under Cycle timing), a step or set requested by

@@ -84,6 +84,7 @@ module hg_sync_cycles
   word_t                    mark_low_q;
   word_t                    mark_high_q;
   logic                     mark_carry_q;
+  logic                     mark_over_q;
   word_t                    dividend_low_q;
   logic                     dividend_borrow_q;
   logic                     divide_start;
@@ -128,6 +129,7 @@ module hg_sync_cycles
       mark_carry_q <= mark_sum[WORD_W];
     end else if (state_q == CYCLES_MARK) begin
       mark_high_q       <= mark_high_q + word_t'(mark_carry_q);
+      mark_over_q       <= mark_carry_q && mark_high_q == '1;
       dividend_low_q    <= dividend_low[WORD_W-1:0];
       dividend_borrow_q <= dividend_low[WORD_W];
     end
@@ -148,6 +150,7 @@ module hg_sync_cycles
   word_t                    close_low_q;
   word_t                    close_high_q;
   logic                     close_carry_q;
+  logic                     close_over_q;
   word_t                    distance_q;
   hg_cycle_num_t            collection_q;
   logic          [WORD_W:0] close_low_sum;
@@ -198,6 +201,7 @@ module hg_sync_cycles
     if (state_q == CYCLES_DIVIDE && divider_done) begin
       close_low_q  <= mark_low_q;
       close_high_q <= mark_high_q;
+      close_over_q <= mark_over_q;
       distance_q   <= below_delay_q ? delay_left_q : word_t'(cycle_len_i) - word_t'(remainder);
     end else if (close) begin
       distance_q <= word_t'(cycle_len_i);
@@ -208,16 +212,18 @@ module hg_sync_cycles
     end
     if (state_q == CYCLES_PLACE_HIGH) begin
       close_high_q <= close_high_q + word_t'(close_carry_q);
+      close_over_q <= close_over_q || (close_carry_q && close_high_q == '1);
     end
   end
 
-  // now at or past the close point, as two 32-bit compares
+  // A close point at or past 2^64 is never reached. The wrap of the time base
+  // comes first and, as a step, places the next close again.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       reached_q <= 1'b0;
     end else begin
-      reached_q <= now_ns_i[HG_NS_W-1:WORD_W] > close_high_q
-          || (now_ns_i[HG_NS_W-1:WORD_W] == close_high_q && now_ns_i[WORD_W-1:0] >= close_low_q);
+      reached_q <= !close_over_q && (now_ns_i[HG_NS_W-1:WORD_W] > close_high_q
+          || (now_ns_i[HG_NS_W-1:WORD_W] == close_high_q && now_ns_i[WORD_W-1:0] >= close_low_q));
     end
   end
 

@@ -251,6 +251,21 @@ module hg_time_base
     end
   end
 
+  // Running past the top of the counter is handled as a step, so the cycle
+  // position restarts at cycle 0 and every user of stepped sees the wrap.
+  logic top2_q;
+  logic wrap2;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      top2_q <= 1'b0;
+    end else begin
+      top2_q <= now2_q.ns[HG_NS_W-1];
+    end
+  end
+
+  assign wrap2 = top2_q && !now2_q.ns[HG_NS_W-1];
+
   // cycle length
   hg_cycle_ns_t length_q;
   logic         length_zero_q;
@@ -298,7 +313,7 @@ module hg_time_base
   sum_t          candidate_ns      [3];
   hg_cycle_num_t candidate_num     [3];
 
-  assign restart = jump2_q || length_settled_q;
+  assign restart = jump2_q || wrap2 || length_settled_q;
 
   hg_cycle_divider u_divider (
       .clk_i      (clk_i),
@@ -410,7 +425,7 @@ module hg_time_base
       rounded_q       <= rounded2_q;
       continuous_ns_q <= continuous2_q;
       synced_out_q    <= synced_i;
-      stepped_q       <= jump2_q;
+      stepped_q       <= jump2_q || wrap2;
     end
   end
 
