@@ -576,3 +576,20 @@ and medium for a missed budget or target.
      - Top-level test ``register_access`` (one injection into the buffer data
        under a unicast frame, one into the queue links under a BE backlog,
        each logged exactly once).
+   * - R7-10
+     - A step back by more than the current time left synchronized time just
+       below 2^64, and the next close point of the synchronization unit could
+       then lie past 2^64. Its 64-bit sum wrapped to a small value that the
+       time had already passed, so the unit closed again every few core
+       cycles until the time itself wrapped. When the time ran past 2^64 - 1,
+       the cluster cycle position went on counting from the old timeline and
+       no longer matched t mod L unless L divides 2^64, and the close points
+       stayed near 2^64. The specification did not say what time below 0 is.
+     - medium
+     - Synchronized time is specified modulo 2^64 (Steps). The time base
+       handles its own wrap past 2^64 - 1 as a step, so the cycle position
+       restarts at cycle 0 and the synchronization unit places its closes
+       again. A close point at or past 2^64 is flagged and never reached.
+     - Top-level test ``sync_step_below_zero`` (a coldstart step back by
+       75 us from 30 us and the wrap 45 us later), ``sync_step_back_delay``
+       for steps back by D or more.

@@ -618,6 +618,32 @@ own checks.
        state, the steps, the rate and the time moved across each close
        against the model, and every counter and the masters' frames at the
        end.
+   * - ``sync_step_back_delay``
+     - The four masters and settings of ``sync_step_collections`` with the
+       core clock 35 ppm slow. A coldstart close with the masters 40 us
+       behind steps back by more than D and less than L + D, so the next
+       close has the number of the stepped one. After a restart with the
+       switch set 100 us ahead, a coldstart close steps back by more than
+       L + D, and the next close has the number below it. The masters'
+       frames of the next cycle are accepted into that close with no
+       ``CYCLE`` drop. ``SYNC_COLLECTION`` 1 us and about 5 us after every
+       close, ``SYNC_CLOSES`` and ``SYNC_SHORT`` before and after every
+       close, the state, the steps, the rate and the time moved across each
+       close against the model, and every counter and the masters' frames at
+       the end.
+   * - ``sync_step_below_zero``
+     - The four masters of ``sync_step_collections``, sending 9 us later in
+       their cycle, with D = 30,000 and L = 65,536 ns, which divides 2^64,
+       and the core clock 25 ppm fast. The switch is set to 2 us and the
+       masters run 75 us behind it, just below 2^64 in their own time.
+       Synchronization is enabled at 5 us, and the coldstart close at D
+       steps back by 75 us, to about 2^64 - 45 us. The next close point lies
+       past 2^64 and must not be reached, and the wrap of the time base must
+       place the close of collection 0 at D, which accepts the masters'
+       frames of cycle 0. The time, the cycle number and the ns within the
+       1 ms cluster cycle are read after the step and after the wrap and
+       must be those of the 64-bit time. Otherwise checked as
+       ``sync_step_back_delay``.
    * - ``sync_mark_below_delay``
      - Four masters aligned to the switch's time, ``SYNC_CLOSE_DELAY``
        20,000 and L 50,000 ns, in three runs whose mark lies below D:

@@ -18,6 +18,7 @@ TESTS := forwarding registers buffer_exhaustion throughput_random throughput_mix
 	sync_negative_step \
 	arrival_rx_reset reset_tx_first_cycle servo_step_schedule \
 	high_words counter_carry sync_mark_below_delay sync_step_collections \
+	sync_step_back_delay sync_step_below_zero \
 	register_access admission_limits
 
 # about 17 and 8 CPU minutes, so they run by make test-long and not by make test
@@ -46,6 +47,8 @@ sync_eight_masters_ARGS := +CORE_PPM=-50
 sync_lost_step_ARGS := +CORE_PPM=30
 sync_negative_step_ARGS := +CORE_PPM=30
 sync_step_collections_ARGS := +CORE_PPM=-45
+sync_step_back_delay_ARGS := +CORE_PPM=35
+sync_step_below_zero_ARGS := +CORE_PPM=-25
 
 # the servo corrects a core clock 90 ppm fast while the schedule runs
 sync_reconfig_ARGS := +CORE_PPM=-90

@@ -195,7 +195,8 @@ class hg_api;
     realtime sampled;
     read_time(ns, sampled);
     model.time_origin = sampled;
-    model.ns_origin   = real'(ns);
+    // read as signed, so that a time just below 2^64 follows on from below 0
+    model.ns_origin   = real'(longint'(ns));
     model.core_period = ctrl_vif.core_period;
   endtask
 

@@ -14,6 +14,8 @@ class hg_steps_tests extends hg_sync_tests;
     case (name)
       "sync_negative_step": run_sync_negative_step();
       "sync_step_collections": run_sync_step_collections();
+      "sync_step_back_delay": run_sync_step_back_delay();
+      "sync_step_below_zero": run_sync_step_below_zero();
       default: tb_error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -58,7 +60,8 @@ class hg_steps_tests extends hg_sync_tests;
       real from_close;
       if (!master.active) continue;
       while (real'(point) <= arrival) point += longint'(sync.cycle_len);
-      joined = (point - longint'(sync.close_delay)) / longint'(sync.cycle_len);
+      joined = hg_sync_close_points::floor_div(point - longint'(sync.close_delay),
+                                               longint'(sync.cycle_len));
       to_close = real'(point) - arrival;
       from_close = arrival - real'(point - longint'(sync.cycle_len));
       if (to_close < 2000.0 || from_close < 2000.0)
@@ -397,6 +400,172 @@ class hg_steps_tests extends hg_sync_tests;
           "(* state changed):%s; next collection less the stepped one after -12 us, +32 us and ",
           "-12 us at D:%s; SYNC_CLOSES %0d, SYNC_SHORT %0d, SYNC_STEPS %0d; worst time move ",
           "error %.1f ns"
+        },
+        closes_run - first,
+        visited,
+        shown,
+        sync.closes,
+        sync.short_closes,
+        sync.steps,
+        worst_move
+    );
+  endtask
+  task add_four_masters(int extra_offset_ns);
+    real ppm[4] = '{25.0, -40.0, 10.0, -20.0};
+    real delay[4] = '{600.0, 850.0, 450.0, 1000.0};
+    for (int id = 0; id < 4; id++) begin
+      hg_sync_master master = new(
+          sync, id, id, 300 + id, ppm[id], delay[id], 1000 + 300 * id + extra_offset_ns
+      );
+      add_master(master);
+      base_offsets.push_back(master.send_offset_ns);
+    end
+    env.bus.write(RegIrqEnable, 32'(1) << SyncIrqBit);
+    env.bus.write(RegSyncWindow, 500);
+    sync.window = 500;
+    env.bus.write(RegSyncLimits, 32'h0002_0103);
+    sync.sync_cycles = 1;
+    sync.loss_cycles = 2;
+    env.bus.write(RegSyncCloseDelay, 30000);
+    sync.close_delay = 30000;
+  endtask
+
+  // The time read must lie within 1 us of the masters and the cluster cycle position latched
+  // with it must be that of the 64-bit value, floor(t / L) modulo 2^32 and t mod L.
+  task check_position(string when, output longint unsigned ns);
+    bit [31:0] low;
+    bit [31:0] high;
+    bit [31:0] number;
+    bit [31:0] offset_in_cycle;
+    realtime sampled;
+    real spread;
+    real offset;
+    longint unsigned length;
+    env.bus.read(RegCycleLen, number);
+    length = longint'(number[29:0]);
+    env.bus.read(RegTimeNsLo, low);
+    sampled = env.bus.last_address_time + env.model.core_period;
+    env.bus.read(RegTimeNsHi, high);
+    env.bus.read(RegTimeCycleNum, number);
+    env.bus.read(RegTimeCycleNs, offset_in_cycle);
+    ns = {high, low};
+    offset = real'(longint'(ns)) - sync.midpoint(sampled, spread);
+    if (offset > 1000.0 || offset < -1000.0)
+      mismatch($sformatf("%s: time 0x%016x is %.0f ns from the masters", when, ns, offset));
+    if (number != 32'(ns / length) || offset_in_cycle != 32'(ns % length))
+      mismatch($sformatf(
+               "%s: cycle %0d at %0d ns of %0d at time 0x%016x, expected cycle %0d at %0d ns",
+               when,
+               number,
+               offset_in_cycle,
+               length,
+               ns,
+               32'(ns / length),
+               ns % length
+               ));
+  endtask
+
+  // With D at 30 us and L at 50 us, a coldstart close with the masters 40 us behind steps back
+  // by more than D and less than L + D, and the next close has the same number. After a restart
+  // with the switch set 100 us ahead, a step back by more than L + D is followed by the close
+  // of the number below.
+  task run_sync_step_back_delay();
+    longint cycle;
+    longint first;
+    string shown = "";
+
+    add_four_masters(0);
+
+    // switch 40 us ahead, enabled 45 us into a master cycle
+    set_time(64'(longint'(sync.global_ns($realtime)) + 40000));
+    #(20.0 * env.model.core_period);
+    env.api.calibrate_time();
+    cycle = longint'($floor(sync.global_ns($realtime) / real'(sync.cycle_len))) + 1;
+    wait_phase(cycle, 45000.0);
+    sync_on();
+    cycle++;
+
+    first = closes_run;
+    run_close(cycle++, SyncIntegrating, -40000, 200, "coldstart, masters 40 us behind");
+    shown = {shown, $sformatf(" %0d", signed'(points.open_collection() - judged_collection))};
+    run_close(cycle++, -1, 0, 20, "aligned after a step back of 40 us");
+    restart(cycle++, 100000);
+    run_close(cycle++, SyncIntegrating, -100000, 200, "coldstart, masters 100 us behind");
+    shown = {shown, $sformatf(" %0d", signed'(points.open_collection() - judged_collection))};
+    run_close(cycle++, -1, 0, 20, "aligned after a step back of 100 us");
+    run_close(cycle++, -1, 0, 20, "aligned");
+    predict_idle_closes();
+
+    if (closes_extra != 0 || shorts_extra != 0)
+      tb_error($sformatf("%0d closes and %0d short closes that no master cycle accounts for",
+                         closes_extra, shorts_extra));
+    check_sync_counters();
+    tests.finish_and_check('{300, 301, 302, 303});
+    tests.results = $sformatf(
+        {
+          "D 30 us, L 50 us; %0d closes as state/step in ns (* state changed):%s; ",
+          "next collection less the stepped one after -40 us and -100 us:%s; ",
+          "SYNC_CLOSES %0d, SYNC_SHORT %0d, SYNC_STEPS %0d; worst time move error %.1f ns"
+        },
+        closes_run - first,
+        visited,
+        shown,
+        sync.closes,
+        sync.short_closes,
+        sync.steps,
+        worst_move
+    );
+  endtask
+
+  // The switch is set to 2 us and the masters run 75 us behind it, so their time is just below
+  // 2^64. The coldstart close at D steps back by 75 us to about 2^64 - 45 us. L is 65,536 ns,
+  // which divides 2^64, so the integration cycles of the masters and the switch agree across
+  // 2^64. The close point of the next mark lies past 2^64 and is not reached, and the wrap of
+  // the time base places the close of collection 0 at D. The masters send 9 us later than in
+  // the other tests, so their frames reach the unit after the STEP period of the wrap.
+  task run_sync_step_below_zero();
+    longint unsigned ns;
+    longint first;
+    string shown = "";
+
+    add_four_masters(9000);
+    foreach (sync.masters[i]) env.api.add_stream(stream_mac(300 + i), 12'd1, 300 + i, 0, 9'h040);
+    env.bus.write(RegSyncCycleLen, 65536);
+    sync.cycle_len = 65536;
+
+    set_time(64'd2000);
+    #(20.0 * env.model.core_period);
+    align_masters();
+    set_bias(-75000.0);
+    wait_phase(0, 5000.0);
+    sync_on();
+    if (points.next_close != 30000)
+      tb_error($sformatf("close point model: %0d ns after an enable at 5 us", points.next_close));
+
+    first = closes_run;
+    run_close(-1, SyncIntegrating, -75000, 200, "coldstart at D, masters 75 us behind");
+    if (points.next_close != 30000)
+      tb_error($sformatf("close point model: %0d ns after the step below 0", points.next_close));
+    check_position("after the step below 0", ns);
+    if (ns < 64'hFFFF_FFFF_FFFF_0000)
+      mismatch($sformatf("time 0x%016x after the step below 0, expected just below 2^64", ns));
+    shown = {shown, $sformatf(" %0d", points.open_collection())};
+    run_close(0, -1, 0, 20, "aligned across the wrap");
+    check_position("after the wrap", ns);
+    shown = {shown, $sformatf(" %0d", points.open_collection())};
+    run_close(1, -1, 0, 20, "aligned after the wrap");
+    predict_idle_closes();
+
+    if (closes_extra != 0 || shorts_extra != 0)
+      tb_error($sformatf("%0d closes and %0d short closes that no master cycle accounts for",
+                         closes_extra, shorts_extra));
+    check_sync_counters();
+    tests.finish_and_check('{300, 301, 302, 303});
+    tests.results = $sformatf(
+        {
+          "D 30 us, L 65,536 ns; %0d closes as state/step in ns (* state changed):%s; ",
+          "next collection after the step below 0 and after the wrap:%s; ",
+          "SYNC_CLOSES %0d, SYNC_SHORT %0d, SYNC_STEPS %0d; worst time move error %.1f ns"
         },
         closes_run - first,
         visited,

@@ -24,17 +24,25 @@ class hg_sync_close_points extends hg_sync_prediction;
     return longint'(model.ns_at($realtime));
   endfunction
 
-  // the first close point c x L + D after the mark, with c from 0
+  // Times just below 2^64 are held as negative. The tests that go there use a cycle length
+  // that divides 2^64, so floor division gives the switch's cycle numbers modulo 2^32.
+  static function longint floor_div(longint value, longint divisor);
+    longint quotient = value / divisor;
+    if (value % divisor < 0) quotient--;
+    return quotient;
+  endfunction
+
+  // the first close point c x L + D after the mark, with c from 0 above time 0
   function longint point_after(longint mark);
     longint length = longint'(sync.cycle_len);
     longint delay = longint'(sync.close_delay);
-    if (mark < delay) return delay;
-    return ((mark - delay) / length + 1) * length + delay;
+    if (mark >= 0 && mark < delay) return delay;
+    return (floor_div(mark - delay, length) + 1) * length + delay;
   endfunction
 
   // number of the next close, shown in SYNC_COLLECTION
   function bit [31:0] open_collection();
-    return 32'((next_close - longint'(sync.close_delay)) / longint'(sync.cycle_len));
+    return 32'(floor_div(next_close - longint'(sync.close_delay), longint'(sync.cycle_len)));
   endfunction
 
   function void check_clear(longint at_ns, string what);
@@ -43,13 +51,13 @@ class hg_sync_close_points extends hg_sync_prediction;
     longint phase;
 
     // below D the only point near is D itself
-    if (at_ns < delay) begin
+    if (at_ns >= 0 && at_ns < delay) begin
       if (delay - at_ns < margin_ns)
         tb_error($sformatf("%s at %0d ns, %0d ns before the first close point", what, at_ns,
                            delay - at_ns));
       return;
     end
-    phase = (at_ns - delay) % length;
+    phase = at_ns - delay - floor_div(at_ns - delay, length) * length;
     if (phase < margin_ns || phase > length - margin_ns)
       tb_error($sformatf("%s at %0d ns, %0d ns from a close point", what, at_ns,
                          phase < margin_ns ? phase : length - phase));

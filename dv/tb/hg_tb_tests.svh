@@ -2242,7 +2242,8 @@ class hg_test_runner;
         hg_servo_tests servo = new(tests);
         servo.run(name);
       end
-      "sync_negative_step", "sync_step_collections": begin
+      "sync_negative_step", "sync_step_collections", "sync_step_back_delay",
+          "sync_step_below_zero": begin
         hg_steps_tests steps = new(tests);
         steps.run(name);
       end
