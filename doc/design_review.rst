@@ -590,6 +590,7 @@ and medium for a missed budget or target.
        handles its own wrap past 2^64 - 1 as a step, so the cycle position
        restarts at cycle 0 and the synchronization unit places its closes
        again. A close point at or past 2^64 is flagged and never reached.
-     - Top-level test ``sync_step_below_zero`` (a coldstart step back by
-       75 us from 30 us and the wrap 45 us later), ``sync_step_back_delay``
-       for steps back by D or more.
+     - Top-level tests ``sync_step_below_zero`` (a coldstart step back by
+       75 us from 30 us and the wrap 45 us later) and ``tt_time_wrap`` (TT
+       frames on time across a ``TIME_SET`` below 2^64 and the wrap),
+       ``sync_step_back_delay`` for steps back by D or more.

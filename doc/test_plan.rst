@@ -482,6 +482,16 @@ own checks.
        every entry, every frame and counter are checked against the model.
        Two rounds by default (``+ROUNDS``). Buffer refusals of the jumbo
        frames are judged against the model's bounds.
+   * - ``tt_time_wrap``
+     - A running schedule in a 65,536 ns cycle, which divides 2^64, with
+       three entries of port 2 at 15, 32 and 50 us. A ``TIME_SET`` puts the
+       time 60 us into the fourth cycle below 2^64, and the time then runs
+       through the wrap to 0, which is handled as a step. One TT frame is
+       sent for every entry of the cycle before the set and of the five
+       cycles from the set to one after the wrap, and all 18 must leave at
+       their entries. ``TIME_CYCLE_NUM`` must read 0 just after the wrap.
+       The guard of every entry, every frame and counter are checked against
+       the model.
    * - ``host_tkeep``
      - Host input frames with a hole in ``tkeep``, an empty last beat, a
        partial beat before the last or a last beat not starting at byte 0,

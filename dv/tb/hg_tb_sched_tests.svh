@@ -58,6 +58,7 @@ class hg_sched_tests;
       "reconfig_jumbo_commit": run_jumbo_commit();
       "schedule_start": run_schedule_start();
       "step_guard": run_step_guard();
+      "tt_time_wrap": run_tt_time_wrap();
       default: tb_error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -1188,6 +1189,90 @@ class hg_sched_tests;
         late_launch.frames,
         held_starts,
         moves
+    );
+  endtask
+
+  // The schedule runs on a cycle of 65,536 ns, which divides 2^64, when a TIME_SET puts the
+  // time 60 us into the fourth cycle below 2^64, and the time base then runs through the wrap.
+  // Every entry lies 15 us or more into its cycle, clear of the seek after the set and the wrap.
+  task run_tt_time_wrap();
+    int streams[$];
+    int tt_streams[3] = '{985, 986, 987};
+    int unsigned offsets[3] = '{15000, 32000, 50000};
+    int unsigned opens[3] = '{9000, 26000, 44000};
+    int unsigned closes[3] = '{12000, 29000, 47000};
+    real set_ns = -4.0 * 65536.0 + 60000.0;
+    longint cycle;
+    int expected;
+    realtime sampled;
+    real before_ns;
+    bit [63:0] value = 64'(longint'(set_ns));
+    bit [31:0] number;
+    bit [31:0] low;
+    dispatch.setup(65536);
+    port_streams(streams);
+
+    foreach (tt_streams[k]) begin
+      sched.add_tt_stream(0, tt_streams[k], 9'h004, 400, opens[k], closes[k],
+                          dispatch.tt_mac(tt_streams[k]));
+      tt.tables[0][2].push_back('{offset: offsets[k], stream: tt_streams[k], next_cycle: 1'b0});
+      streams.push_back(tt_streams[k]);
+    end
+    sched.load_tables(0);
+    sched.validate_and_compare(0);
+
+    cycle = tt.cycle_of(sched.now_ns()) + 2;
+    sched.start(0, cycle_start(cycle) + 5000.0);
+    cycle++;
+    foreach (tt_streams[k])
+      dispatch.send_tt_at(6, env.make_frame(dispatch.tt_mac(tt_streams[k]), 6, 300),
+                          cycle_start(cycle) + real'(opens[k]) + 1000.0);
+
+    // the set, after the last entry of the cycle
+    dispatch.wait_ns(cycle_start(cycle) + 58000.0);
+    tt.advance_all(sched.now_ns());
+    env.bus.write(RegTimeSetLo, value[31:0]);
+    env.bus.write(RegTimeSetHi, value[63:32]);
+    #(20.0 * env.model.core_period);
+    sampled = $realtime;
+    before_ns = env.model.ns_at(sampled);
+    env.api.calibrate_time();
+    tt.moved(env.model.ns_at(sampled) - before_ns);
+    tt.seek(set_ns + 200.0);
+    for (longint frame_cycle = -3; frame_cycle <= 1; frame_cycle++)
+      foreach (tt_streams[k])
+        dispatch.send_tt_at(6, env.make_frame(dispatch.tt_mac(tt_streams[k]), 6, 300),
+                            cycle_start(frame_cycle) + real'(opens[k]) + 1000.0);
+    expected = 3 * 6;
+
+    // the wrap seeks like a step
+    dispatch.wait_ns(-3000.0);
+    tt.advance_all(sched.now_ns());
+    dispatch.wait_ns(1000.0);
+    tt.seek(200.0);
+
+    // cycle 0 from the wrap on
+    env.bus.read(RegTimeNsLo, low);
+    env.bus.read(RegTimeCycleNum, number);
+    if (number != 0 || low > 2000)
+      tb_error($sformatf("cycle %0d at time %0d ns, 1 us after the wrap", number, low));
+
+    sched.stop(cycle_start(2) + 5000.0);
+    dispatch.stop_feeds();
+    wait_buffer_idle(1000000.0);
+    tests.finish_and_check(streams);
+    if (tt.slot_frames() != 0)
+      tb_error($sformatf("%0d TT frames left in their slots", tt.slot_frames()));
+    tt.check_guard();
+    tests.check_link_errors();
+    if (tt.launched[2] != expected)
+      tb_error($sformatf("%0d TT frames sent on port 2, expected %0d", tt.launched[2], expected));
+    tests.results = $sformatf(
+        "TT frames sent on port 2 across a TIME_SET to 2^64 - %0d ns and the wrap: %0d of %0d, worst start error (frames early/late ns) %s",
+        -longint'(set_ns),
+        tt.launched[2],
+        expected,
+        tt.accuracy_text()
     );
   endtask
 endclass

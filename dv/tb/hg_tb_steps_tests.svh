@@ -410,6 +410,7 @@ class hg_steps_tests extends hg_sync_tests;
         worst_move
     );
   endtask
+
   task add_four_masters(int extra_offset_ns);
     real ppm[4] = '{25.0, -40.0, 10.0, -20.0};
     real delay[4] = '{600.0, 850.0, 450.0, 1000.0};

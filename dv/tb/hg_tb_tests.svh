@@ -2222,7 +2222,8 @@ class hg_test_runner;
         hg_sync_reconfig_tests cases = new(tests);
         cases.run_sync_reconfig();
       end
-      "reconfig_races", "reconfig_jumbo_commit", "schedule_start", "step_guard": begin
+      "reconfig_races", "reconfig_jumbo_commit", "schedule_start", "step_guard",
+          "tt_time_wrap": begin
         hg_sched_tests sched_tests = new(tests);
         sched_tests.run(name);
       end
