@@ -2222,7 +2222,8 @@ class hg_test_runner;
         hg_sync_reconfig_tests cases = new(tests);
         cases.run_sync_reconfig();
       end
-      "reconfig_races", "reconfig_jumbo_commit", "schedule_start", "step_guard": begin
+      "reconfig_races", "reconfig_jumbo_commit", "schedule_start", "step_guard",
+          "tt_time_wrap": begin
         hg_sched_tests sched_tests = new(tests);
         sched_tests.run(name);
       end
@@ -2242,7 +2243,8 @@ class hg_test_runner;
         hg_servo_tests servo = new(tests);
         servo.run(name);
       end
-      "sync_negative_step", "sync_step_collections": begin
+      "sync_negative_step", "sync_step_collections", "sync_step_back_delay",
+          "sync_step_below_zero": begin
         hg_steps_tests steps = new(tests);
         steps.run(name);
       end
