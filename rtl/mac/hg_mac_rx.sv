@@ -48,6 +48,7 @@ module hg_mac_rx
   logic [31:0] prev_rxd_q;
   logic [3:0] prev_rxc_q;
   hg_count_t prev_count_q;
+  logic end_at_lane4;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -62,7 +63,7 @@ module hg_mac_rx
       rxc_q        <= xgmii_rxc_i;
       count_q      <= count_i;
       prev_rxd_q   <= rxd_q[63:32];
-      prev_rxc_q   <= rxc_q[7:4];
+      prev_rxc_q   <= {rxc_q[7:5], rxc_q[4] && !end_at_lane4};
       prev_count_q <= count_q;
     end
   end
@@ -165,6 +166,10 @@ module hg_mac_rx
   end
 
   assign word_code = control_inside || (term_found && !term_normal);
+
+  // Clear the lane-4 control bit of a word whose lane 4 ended a lane-0 frame, because a
+  // start character there would otherwise open a frame from the previous word next cycle.
+  assign end_at_lane4 = (state_q != RX_IDLE) && !offset_q && term_found && (word_bytes == 4'd4);
 
   // frame check sequence over every data byte, FCS included
   logic        crc_valid;
