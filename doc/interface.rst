@@ -177,7 +177,8 @@ When several conditions hold, the one listed lowest in the table above is
 reported, except that ``FCS`` is reported only when no other condition holds.
 An idle (0x07) or start (0xFB) character inside a frame ends the frame where
 it appears, with ``CODE``, and the bytes after it up to the next start are
-ignored. Any other control character inside a frame, the error character
+ignored. A start character that ends a frame in this way does not start
+another frame. Any other control character inside a frame, the error character
 included, marks the frame ``CODE`` and the frame runs on to its terminate. The
 receiver takes the last four bytes before the end of every frame as its FCS,
 so the stored and counted length of a frame that was cut or ended early is the
