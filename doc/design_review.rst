@@ -601,3 +601,23 @@ and medium for a missed budget or target.
        ``forwarding``, ``tt_guard``, ``tt_accuracy``, ``tt_gap_drop``,
        ``tt_empty_gap`` and ``step_guard``, and the dispatch unit testbench
        in both configurations.
+   * - R7-11
+     - A start character on lane 4 that cut a frame begun on lane 0 ended
+       that frame with ``CODE``, but in the next cycle the receiver found the
+       same character in the upper half of the previous word that it keeps
+       for lane 4, and opened a frame at it. A whole frame that followed the
+       start was received and forwarded, and a start in the data was counted
+       as ``RX_DROPPED``. In the other three lane pairings the bytes after the
+       start were ignored.
+     - medium
+     - The kept control bit of lane 4 is cleared when lane 4 ended a frame
+       begun on lane 0, so the receiver looks for a start only after the
+       character that ended the frame. The decode reuses the first
+       terminating character found in the word and only feeds that register,
+       so the receive pipeline, the stamp and the FIFO writes are unchanged.
+       The specification states that the start character that ends a frame
+       does not start another one (XGMII receive).
+     - Top-level tests ``mac_start_in_frame`` (every port, cuts in place of
+       byte 64, 60 and 8 and of the terminate in all four lane pairings, and
+       starts in the data and in the FCS), ``mac_errors``, ``forwarding``,
+       ``line_rate_64``, ``line_rate_69`` and ``sync_checks``.
