@@ -2258,6 +2258,10 @@ class hg_test_runner;
         hg_limit_tests limits = new(tests);
         limits.run(name);
       end
+      "irq_ecc_logs", "counter_snapshot": begin
+        hg_rule_tests rules = new(tests);
+        rules.run(name);
+      end
       default: tb_error($sformatf("unknown test %s", name));
     endcase
     report(name, tests);
