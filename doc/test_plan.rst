@@ -799,9 +799,10 @@ own checks.
    * - ``irq_ecc_logs``
      - Interrupt status bits against their clears, and the ECC logs. A
        ``STREAM_WRITE`` performed in cycle s completes in s + 3, so reads of
-       ``IRQ_STATUS`` placed in s + 1 to s + 8 must find ``TBL_DONE`` set
-       from s + 4 on. Clears of ``TBL_DONE`` are then performed one cycle
-       before, in and one cycle after the cycle that sets it, once with the
+       ``IRQ_STATUS`` placed in single cycles from s + 1 to s + 8, by
+       halving and again on both sides of the edge, must read ``TBL_DONE``
+       set from s + 4 on. Clears of ``TBL_DONE`` are then performed one
+       cycle before, in and one cycle after the cycle that sets it, once with the
        bit clear and once with it set beforehand. The bit must read set
        after the first two and clear after the third, and ``irq_o``, with
        ``TBL_DONE`` alone enabled, must follow the bit one cycle later in

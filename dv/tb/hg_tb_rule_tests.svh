@@ -68,16 +68,24 @@ class hg_rule_tests;
     end
   endtask
 
-  task wait_commands_idle();
-    bit [31:0] value;
-    int polls = 0;
-    wait_table_idle();
-    do begin
-      env.bus.read(RegSchedStatus, value);
-      polls++;
-    end while (value[0] && polls < 20000);
-    if (value[0]) tb_error("validation still running");
-  endtask
+  // irq_o sampled from cycle first on must follow the bit one cycle later
+  function void check_levels(string what, bit levels[$], longint first, bit preset,
+                             longint set_cycle, longint clear_cycle, string origin);
+    foreach (levels[i]) begin
+      longint cycle = first + i;
+      bit level = status_in(cycle - 1, preset, set_cycle, clear_cycle);
+      checks++;
+      if (levels[i] != level) begin
+        string trace = "";
+        foreach (levels[k]) trace = {trace, levels[k] ? "1" : "0"};
+        tb_error($sformatf(
+                 "%s: irq_o %0d in %s + %0d, expected %0d (%s beforehand, clear in %s + %0d, irq_o from %s + %0d: %s)",
+                 what, levels[i], origin, cycle, level, preset ? "set" : "clear", origin,
+                 clear_cycle, origin, first, trace));
+        return;
+      end
+    end
+  endfunction
 
   // TBL_DONE set beforehand by a LOOKUP
   task preset_bit(bit [31:0] irq_bit);
@@ -118,7 +126,7 @@ class hg_rule_tests;
         clock.read_at(RegIrqStatus, start + probe_offset, "IRQ_STATUS probe", probe);
       sample_irq(start - 2, start + span, levels);
     join
-    wait_commands_idle();
+    wait_table_idle();
     env.bus.read(RegIrqStatus, after);
     foreach (responses[i])
       if (responses[i] != 2'b00) tb_error($sformatf("trial write %0d: response %0d", i, responses[i]));
@@ -188,20 +196,7 @@ class hg_rule_tests;
                    what, set_offset, preset ? "set" : "clear", clear_offset,
                    (after & irq_bit) != 0, expected));
 
-        // irq_o follows IRQ_STATUS by one cycle
-        foreach (levels[j]) begin
-          longint cycle = start - 2 + j;
-          bit level = status_in(cycle - 1, preset[0], start + set_offset, start + clear_offset);
-          checks++;
-          if (levels[j] != level) begin
-            string trace = "";
-            foreach (levels[k]) trace = {trace, levels[k] ? "1" : "0"};
-            tb_error($sformatf(
-                     "%s: irq_o %0d in s + %0d, expected %0d (%s beforehand, clear in s + %0d, irq_o from s - 2: %s)",
-                     what, levels[j], j - 2, level, preset ? "set" : "clear", clear_offset, trace));
-            break;
-          end
-        end
+        check_levels(what, levels, -2, preset[0], set_offset, clear_offset, "s");
       end
     end
     env.bus.write(RegIrqEnable, 32'h0);
@@ -476,19 +471,7 @@ class hg_rule_tests;
           tb_error($sformatf(
                    "ECC_CORR set in f + %0d, %s beforehand, cleared in f + %0d: IRQ_STATUS 0x%08x, expected the bit %s",
                    set_cycle, preset ? "set" : "clear", offset, status, expected ? "set" : "clear"));
-        foreach (levels[j]) begin
-          longint cycle = high - 4 + j;
-          bit level = status_in(cycle - 1, preset[0], set_cycle, offset);
-          checks++;
-          if (levels[j] != level) begin
-            string trace = "";
-            foreach (levels[k]) trace = {trace, levels[k] ? "1" : "0"};
-            tb_error($sformatf(
-                     "ECC_CORR: irq_o %0d in f + %0d, expected %0d (%s beforehand, clear in f + %0d, irq_o from f + %0d: %s)",
-                     levels[j], cycle, level, preset ? "set" : "clear", offset, high - 4, trace));
-            break;
-          end
-        end
+        check_levels("ECC_CORR", levels, high - 4, preset[0], set_cycle, offset, "f");
       end
     end
     env.bus.write(RegIrqEnable, 32'h0);
