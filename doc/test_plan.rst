@@ -818,7 +818,15 @@ own checks.
        of port 8, the cell link logs nothing, and ``IRQ_STATUS`` must read
        exactly ``ECC_UNCORR`` 0, ``ECC_CORR`` 0 and 3 and ``INJECT_DONE``.
        ``ECC_CLEAR`` written with zero changes nothing, and each RAM's bit
-       empties that log alone and leaves ``IRQ_STATUS``. Last, host frames
+       empties that log alone and leaves ``IRQ_STATUS``. A 1,500-byte frame
+       with a single-bit and then a 200-byte frame with a double-bit error in
+       its first beat go to all nine ports, and the nine copies of each
+       frame read its beat close together. The second injection is armed
+       once the first frame is stored, so that it goes to the second frame.
+       The buffer data log must count nine errors of each kind, with
+       the correctable one in ``ECC_FIRST`` and the uncorrectable one in
+       ``ECC_LAST``, while every copy of the second frame ends with an error
+       and every copy of the first leaves whole. Last, host frames
        to the host output, whose path runs on the core clock alone, carry a
        single-bit error that is first read in the log a fixed number of
        cycles u after the frame's first beat f, found by halving and read

@@ -320,6 +320,65 @@ class hg_rule_tests;
     expect_read(RegEccInject, 32'h0, {"ECC_INJECT arm bits after the errors, ", order}, 32'hf);
   endtask
 
+  task wait_predicted(hg_frame frame);
+    for (int polls = 0; polls < 100000; polls++) begin
+      foreach (env.model.expects[i]) if (env.model.expects[i].frame == frame) return;
+      #(10000.0);
+    end
+    tb_error($sformatf("%s was never predicted", frame.describe()));
+  endtask
+
+  // A 1,500-byte frame with a single-bit error and a 200-byte frame with a
+  // double-bit error in their first beats, into all nine ports. The second
+  // injection is armed only once the first frame is stored, because the
+  // next write of the RAM would otherwise be a later beat of that frame.
+  // The nine copies of each frame are queued together, so their reads of the
+  // beat fall close together. Each error is counted nine times, and every
+  // port reads the first frame before the second.
+  task ecc_multicast_round(output bit [31:0] words[4][4]);
+    hg_frame corrected = env.make_frame(stream_mac(312), 2, 1500);
+    hg_frame aborted = env.make_frame(stream_mac(312), 2, 200);
+    env.bus.write(RegEccClear, 32'hf);
+    env.bus.write(RegIrqStatus, 32'hffff_ffff);
+    arm(32'h001);
+    env.drivers[2].send(corrected);
+    wait_injected(4'h1, "after the first beat of a multicast frame");
+    wait_predicted(corrected);
+    #(1000000.0);
+    arm(32'h101);
+    env.model.abort_allowed = 1'b1;
+    env.drivers[2].send(aborted);
+    wait_injected(4'h1, "after the first beat of the second multicast frame");
+    wait_predicted(aborted);
+    env.model.abort_allowed = 1'b0;
+    env.drain(50000000.0);
+    foreach (env.model.expects[i]) begin
+      hg_expect outcome = env.model.expects[i];
+      checks++;
+      if (outcome.frame == corrected && (outcome.delivered != 9'h1ff || outcome.aborted != 0))
+        tb_error($sformatf("corrected multicast frame delivered on 0x%03x, ended early on 0x%03x",
+                           outcome.delivered, outcome.aborted));
+      if (outcome.frame == aborted && outcome.aborted != 9'h1ff)
+        tb_error($sformatf("multicast frame with a double-bit error ended early on 0x%03x",
+                           outcome.aborted));
+    end
+    read_logs(words);
+    checks++;
+    if (words[0][0] != 9 || words[0][1] != 9 || words[0][2][31:30] != 2'b10
+        || words[0][3][31:30] != 2'b11 || words[0][2][17:0] == words[0][3][17:0])
+      tb_error($sformatf("buffer data log after two multicast frames: %s, expected 9/9 with the correctable error first",
+                         log_text(words, 0)));
+    for (int ram = 1; ram < 4; ram++) begin
+      checks++;
+      if (words[ram][0] != 0 || words[ram][1] != 0 || words[ram][2] != 0 || words[ram][3] != 0)
+        tb_error($sformatf("ECC log %0d after two multicast frames: %s, expected empty", ram,
+                           log_text(words, ram)));
+    end
+    expect_read(RegIrqStatus, 32'h0000_1011, "IRQ_STATUS after two multicast frames");
+    env.bus.write(RegEccClear, 32'h1);
+    env.bus.write(RegIrqStatus, 32'hffff_ffff);
+  endtask
+
   task expect_logs(bit [31:0] expected[4][4], string when);
     bit [31:0] words[4][4];
     read_logs(words);
@@ -485,6 +544,7 @@ class hg_rule_tests;
     string clears;
     bit [31:0] first_round[4][4];
     bit [31:0] second_round[4][4];
+    bit [31:0] multicast[4][4];
     bit [31:0] cleared[4][4] = '{default: '{default: 0}};
 
     check_irq_races(races);
@@ -500,13 +560,15 @@ class hg_rule_tests;
     expect_logs(cleared, "after a clear of every RAM");
     env.bus.write(RegIrqStatus, 32'hffff_ffff);
     env.bus.write(RegIrqEnable, 32'h0);
+    env.api.add_stream(stream_mac(312), 12'd1, 312, 3, 9'h1ff);
+    ecc_multicast_round(multicast);
     check_host_races(clears);
 
-    tests.finish_and_check('{310, 311, 4003});
+    tests.finish_and_check('{310, 311, 312, 4003});
     tests.results = $sformatf(
-        "%s; %s; buffer data first 0x%08x last 0x%08x, then first 0x%08x last 0x%08x, queue links 0x%08x and 0x%08x, %0d checks",
+        "%s; %s; buffer data first 0x%08x last 0x%08x, then first 0x%08x last 0x%08x, multicast first 0x%08x last 0x%08x, queue links 0x%08x and 0x%08x, %0d checks",
         races, clears, first_round[0][2], first_round[0][3], second_round[0][2], second_round[0][3],
-        first_round[3][2], second_round[3][2], checks);
+        multicast[0][2], multicast[0][3], first_round[3][2], second_round[3][2], checks);
   endtask
 
   // snapshot instant: the cycle in which the CNT_SELECT write is performed
