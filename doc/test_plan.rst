@@ -799,53 +799,51 @@ own checks.
    * - ``irq_ecc_logs``
      - Interrupt status bits against their clears, and the ECC logs. A
        ``STREAM_WRITE`` performed in cycle s completes in s + 3, so reads of
-       ``IRQ_STATUS`` placed in single cycles from s + 1 to s + 8, by
-       halving and again on both sides of the edge, must read ``TBL_DONE``
-       set from s + 4 on. Clears of ``TBL_DONE`` are then performed one
-       cycle before, in and one cycle after the cycle that sets it, once with the
-       bit clear and once with it set beforehand. The bit must read set
-       after the first two and clear after the third, and ``irq_o``, with
-       ``TBL_DONE`` alone enabled, must follow the bit one cycle later in
-       every cycle from s - 2 to 8 cycles after the set, so it never falls
-       when a clear meets the event. For the logs, two frames wait for the
-       stalled host output behind a 600-byte frame, one with a single-bit
-       and one with a double-bit error in its first beat, in both orders.
-       The single-bit injection also arms the queue links, so the link to
-       the frame behind the corrected one is corrected as well. Once the
-       output is released, the buffer data log must count one error of each
-       kind, with ``ECC_FIRST`` holding the earlier and ``ECC_LAST`` the
-       later at different addresses, the queue link log one corrected error
-       of port 8, the cell link logs nothing, and ``IRQ_STATUS`` must read
-       exactly ``ECC_UNCORR`` 0, ``ECC_CORR`` 0 and 3 and ``INJECT_DONE``.
-       ``ECC_CLEAR`` written with zero changes nothing, and each RAM's bit
-       empties that log alone and leaves ``IRQ_STATUS``. A 1,500-byte frame
-       with a single-bit and then a 200-byte frame with a double-bit error in
-       its first beat go to all nine ports, and the nine copies of each
-       frame read its beat close together. The second injection is armed
-       once the first frame is stored, so that it goes to the second frame.
-       The buffer data log must count nine errors of each kind, with
+       ``IRQ_STATUS`` placed in single cycles from s + 1 to s + 8, by halving
+       and again on both sides of the edge, must read ``TBL_DONE`` set from
+       s + 4 on. Clears of ``TBL_DONE`` are then performed one cycle before,
+       in and one cycle after the cycle that sets it, once with the bit clear
+       and once with it set beforehand. The bit must read set after the first
+       two and clear after the third, and ``irq_o``, with ``TBL_DONE`` alone
+       enabled, must follow the bit one cycle later in every cycle from s - 2
+       to 8 cycles after the set, so it never falls when a clear meets the
+       event. For the logs, two frames wait for the stalled host output behind
+       a 600-byte frame, one with a single-bit and one with a double-bit error
+       in its first beat, in both orders. The single-bit injection also arms
+       the queue links, so the link to the frame behind the corrected one is
+       corrected as well. Once the output is released, the buffer data log
+       must count one error of each kind, with ``ECC_FIRST`` holding the
+       earlier and ``ECC_LAST`` the later at different addresses, the queue
+       link log one corrected error of port 8, the cell link logs nothing, and
+       ``IRQ_STATUS`` must read exactly ``ECC_UNCORR`` 0, ``ECC_CORR`` 0 and 3
+       and ``INJECT_DONE``. ``ECC_CLEAR`` written with zero changes nothing,
+       and each RAM's bit empties that log alone and leaves ``IRQ_STATUS``. A
+       1,500-byte frame with a single-bit and then a 200-byte frame with a
+       double-bit error in its first beat go to all nine ports, and the nine
+       copies of each frame read its beat close together. The second injection
+       is armed once the first frame is stored, so that it goes to the second
+       frame. The buffer data log must count nine errors of each kind, with
        the correctable one in ``ECC_FIRST`` and the uncorrectable one in
        ``ECC_LAST``, while every copy of the second frame ends with an error
-       and every copy of the first leaves whole. Last, host frames
-       to the host output, whose path runs on the core clock alone, carry a
-       single-bit error that is first read in the log a fixed number of
-       cycles u after the frame's first beat f, found by halving and read
-       again on both sides. A clear of the buffer data log performed in
-       f + u - 3 to f + u - 1 must leave the error logged, and one in f + u
-       must empty the log. Clears of ``ECC_CORR`` in f + u - 2 to f + u, with
-       the bit clear and set beforehand, are checked as for ``TBL_DONE``. The
-       saturation of the error counts is not reached, because a 32-bit count
-       needs 2^32 injected errors and each injection takes a register write
-       and a frame.
+       and every copy of the first leaves whole. Last, host frames to the host
+       output, whose path runs on the core clock alone, carry a single-bit
+       error that is first read in the log a fixed number of cycles u after
+       the frame's first beat f, found by halving and read again on both
+       sides. A clear of the buffer data log performed in f + u - 3 to f +
+       u - 1 must leave the error logged, and one in f + u must empty the log.
+       Clears of ``ECC_CORR`` in f + u - 2 to f + u, with the bit clear and
+       set beforehand, are checked as for ``TBL_DONE``. The saturation of the
+       error counts is not reached, because a 32-bit count needs 2^32 injected
+       errors and each injection takes a register write and a frame.
    * - ``counter_snapshot``
-     - Copies of counter rows at line rate. Port 0 sends 3,000 frames of
-       64 bytes of an RC0 stream with an interval of 100 ns to port 1, so its
+     - Copies of counter rows at line rate. Port 0 sends 3,000 frames of 64
+       bytes of an RC0 stream with an interval of 100 ns to port 1, so its
        frames are forwarded and policed in turn, while ports 2 to 7 send as
        many at line rate to themselves. The stream row, the ``FORWARDED`` and
        ``RC_POLICED`` rows of port 0 and the ``SENT`` row of port 1 are loaded
        through the testbench a few hundred frames and bytes below a carry into
-       their high words, and are selected in turn throughout the traffic.
-       One group of four copies in eight is read with its six words in random
+       their high words, and are selected in turn throughout the traffic. One
+       group of four copies in eight is read with its six words in random
        order, 200 to 400 ns apart. In every copy the bytes must be 60 per
        frame counted since the load, frames must never fall, and ingress and
        egress rows must show no drops. The frames and drops of the stream row
