@@ -2264,6 +2264,10 @@ class hg_test_runner;
         hg_policing_tests policing = new(tests);
         policing.run(name);
       end
+      "irq_ecc_logs", "counter_snapshot": begin
+        hg_rule_tests rules = new(tests);
+        rules.run(name);
+      end
       default: tb_error($sformatf("unknown test %s", name));
     endcase
     report(name, tests);
