@@ -97,18 +97,17 @@ module hg_buffer_admission
     end
   end
 
-  // the compares are made a cycle ahead, on the entry looked up for the next
-  // request, once as the counters stand and once with one more cell, because
-  // the request in progress may charge the same entry before the next one is
-  // decided; a return lands a cycle later than it would with a direct compare.
-  count_t        lookup_reserved_used;
-  count_t        lookup_shared_used;
-  hg_share_cfg_t lookup_share;
-  logic          lookup_same_entry;
+  // The compares are made a cycle ahead, once as the counters stand and once
+  // with one more cell, because the request in progress may charge the same
+  // entry before the next one is decided. Every entry keeps both results in
+  // flops beside its counters, and the lookup only selects the entry's flags,
+  // so no share or count passes the 81-way select. The flags see a share
+  // write one cycle late, and a return lands a cycle later than it would with
+  // a direct compare.
+  logic [HG_PORTS-1:0][HG_CLASSES-1:0][1:0] entry_reserved_below_q;
+  logic [HG_PORTS-1:0][HG_CLASSES-1:0][1:0] entry_shared_below_q;
+  logic                                     lookup_same_entry;
 
-  assign lookup_reserved_used = reserved_used_q[lookup_port_i][lookup_class_i];
-  assign lookup_shared_used = shared_used_q[lookup_port_i][lookup_class_i];
-  assign lookup_share = share_i[lookup_port_i][lookup_class_i];
   assign lookup_same_entry = lookup_port_i == request_port_i && lookup_class_i == request_class_i;
 
   logic [1:0] reserved_below_q;
@@ -129,15 +128,13 @@ module hg_buffer_admission
       charged_reserved_q <= 1'b0;
       charged_shared_q   <= 1'b0;
     end else begin
-      reserved_below_q[0] <= lookup_reserved_used < count_t'(lookup_share.reserved);
-      reserved_below_q[1] <= lookup_reserved_used + 1'b1 < count_t'(lookup_share.reserved);
-      shared_below_q[0]   <= lookup_shared_used < count_t'(lookup_share.threshold);
-      shared_below_q[1]   <= lookup_shared_used + 1'b1 < count_t'(lookup_share.threshold);
-      pool_below_q[0]     <= shared_total_q < shared_size_q;
-      pool_below_q[1]     <= shared_total_q + 1'b1 < shared_size_q;
-      same_entry_q        <= lookup_same_entry;
-      charged_reserved_q  <= charge_reserved;
-      charged_shared_q    <= charge_shared;
+      reserved_below_q   <= entry_reserved_below_q[lookup_port_i][lookup_class_i];
+      shared_below_q     <= entry_shared_below_q[lookup_port_i][lookup_class_i];
+      pool_below_q[0]    <= shared_total_q < shared_size_q;
+      pool_below_q[1]    <= shared_total_q + 1'b1 < shared_size_q;
+      same_entry_q       <= lookup_same_entry;
+      charged_reserved_q <= charge_reserved;
+      charged_shared_q   <= charge_shared;
     end
   end
 
@@ -271,12 +268,14 @@ module hg_buffer_admission
   `HG_INVARIANT(a_apply_reserved_covered, clk_i, rst_ni,
                 !apply_q || lost_returned_q || apply_from_reserved_q <= apply_reserved_used)
 
-  // counters. The return is taken off first, from registers only, so the
-  // late request select just picks the count with or without one more cell.
-  // The reserved count stops at zero because a frame discarded in two queues
-  // returns its lost charge twice.
-  count_t [HG_PORTS-1:0][HG_CLASSES-1:0] reserved_used_d;
-  count_t [HG_PORTS-1:0][HG_CLASSES-1:0] shared_used_d;
+  // counters and entry flags. The return is taken off first, from registers
+  // only, so the late request select just picks the count and the flags with
+  // or without one more cell. The reserved count stops at zero because a
+  // frame discarded in two queues returns its lost charge twice.
+  count_t [HG_PORTS-1:0][HG_CLASSES-1:0]      reserved_used_d;
+  count_t [HG_PORTS-1:0][HG_CLASSES-1:0]      shared_used_d;
+  logic   [HG_PORTS-1:0][HG_CLASSES-1:0][1:0] entry_reserved_below_d;
+  logic   [HG_PORTS-1:0][HG_CLASSES-1:0][1:0] entry_shared_below_d;
 
   always_comb begin
     for (int unsigned port = 0; port < HG_PORTS; port++) begin
@@ -286,6 +285,10 @@ module hg_buffer_admission
         logic   [COUNT_W:0] reserved_difference;
         count_t             reserved_left;
         count_t             shared_left;
+        logic   [COUNT_W:0] reserved_margin;
+        logic   [COUNT_W:0] shared_margin;
+        logic   [      2:0] reserved_room;
+        logic   [      2:0] shared_room;
         requested = request_port_i == hg_port_t'(port) && request_class_i == hg_class_e'(tclass);
         returned  = apply_q && apply_port_q == hg_port_t'(port)
                  && apply_class_q == hg_class_e'(tclass);
@@ -297,6 +300,19 @@ module hg_buffer_admission
                                                                        : reserved_left;
         shared_used_d[port][tclass] = (requested && charge_shared) ? shared_left + 1'b1
                                                                    : shared_left;
+
+        // room for more than 0, 1 and 2 cells, the margin being signed
+        reserved_margin = {1'b0, count_t'(share_i[port][tclass].reserved)} - {1'b0, reserved_left};
+        shared_margin = {1'b0, count_t'(share_i[port][tclass].threshold)} - {1'b0, shared_left};
+        for (int unsigned cells = 0; cells < 3; cells++) begin
+          reserved_room[cells] = !reserved_margin[COUNT_W]
+                              && reserved_margin[COUNT_W-1:0] > count_t'(cells);
+          shared_room[cells] = !shared_margin[COUNT_W] && shared_margin[COUNT_W-1:0] > count_t'(cells);
+        end
+        entry_reserved_below_d[port][tclass] = (requested && charge_reserved) ? reserved_room[2:1]
+                                                                              : reserved_room[1:0];
+        entry_shared_below_d[port][tclass] = (requested && charge_shared) ? shared_room[2:1]
+                                                                          : shared_room[1:0];
       end
     end
   end
@@ -307,15 +323,54 @@ module hg_buffer_admission
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      reserved_used_q <= '0;
-      shared_used_q   <= '0;
-      shared_total_q  <= '0;
+      reserved_used_q        <= '0;
+      shared_used_q          <= '0;
+      shared_total_q         <= '0;
+      entry_reserved_below_q <= '0;
+      entry_shared_below_q   <= '0;
     end else begin
-      reserved_used_q <= reserved_used_d;
-      shared_used_q   <= shared_used_d;
-      shared_total_q  <= charge_shared ? shared_total_left + 1'b1 : shared_total_left;
+      reserved_used_q        <= reserved_used_d;
+      shared_used_q          <= shared_used_d;
+      shared_total_q         <= charge_shared ? shared_total_left + 1'b1 : shared_total_left;
+      entry_reserved_below_q <= entry_reserved_below_d;
+      entry_shared_below_q   <= entry_shared_below_d;
     end
   end
+
+  // The flags are checked against a direct compare with the share of the
+  // previous cycle. They hold their reset value for the first cycle.
+`ifndef SYNTHESIS
+  hg_share_cfg_t [HG_PORTS-1:0][HG_CLASSES-1:0] share_last_q;
+  logic                                         flags_valid_q;
+  logic                                         flags_match;
+
+  always_ff @(posedge clk_i) share_last_q <= share_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flags_valid_q <= 1'b0;
+    end else begin
+      flags_valid_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    flags_match = 1'b1;
+    for (int unsigned port = 0; port < HG_PORTS; port++) begin
+      for (int unsigned tclass = 0; tclass < HG_CLASSES; tclass++) begin
+        for (int unsigned cells = 0; cells < 2; cells++) begin
+          if (entry_reserved_below_q[port][tclass][cells]
+              != (32'(reserved_used_q[port][tclass]) + cells < 32'(share_last_q[port][tclass].reserved))
+              || entry_shared_below_q[port][tclass][cells]
+              != (32'(shared_used_q[port][tclass]) + cells < 32'(share_last_q[port][tclass].threshold)))
+            flags_match = 1'b0;
+        end
+      end
+    end
+  end
+
+  `HG_INVARIANT(a_entry_flags, clk_i, rst_ni, !flags_valid_q || flags_match)
+`endif
 
   `HG_ASSERT(a_request_class_legal, clk_i, rst_ni,
              !request_i || (request_class_i <= HG_TC_TT && 32'(request_port_i) < HG_PORTS))
