@@ -102,8 +102,8 @@ module hg_buffer_admission
   // entry before the next one is decided. Every entry keeps both results in
   // flops beside its counters, and the lookup only selects the entry's flags,
   // so no share or count passes the 81-way select. The flags see a share
-  // write one cycle late, and a return lands a cycle later than it would with
-  // a direct compare.
+  // write one cycle late and a return two cycles later than a direct compare
+  // would, which keeps the return's subtraction out of the flag path.
   logic [HG_PORTS-1:0][HG_CLASSES-1:0][1:0] entry_reserved_below_q;
   logic [HG_PORTS-1:0][HG_CLASSES-1:0][1:0] entry_shared_below_q;
   logic                                     lookup_same_entry;
@@ -271,7 +271,9 @@ module hg_buffer_admission
   // counters and entry flags. The return is taken off first, from registers
   // only, so the late request select just picks the count and the flags with
   // or without one more cell. The reserved count stops at zero because a
-  // frame discarded in two queues returns its lost charge twice.
+  // frame discarded in two queues returns its lost charge twice. The flags
+  // are taken from the count before the return, so they may refuse for one
+  // cycle what the count after it would grant.
   count_t [HG_PORTS-1:0][HG_CLASSES-1:0]      reserved_used_d;
   count_t [HG_PORTS-1:0][HG_CLASSES-1:0]      shared_used_d;
   logic   [HG_PORTS-1:0][HG_CLASSES-1:0][1:0] entry_reserved_below_d;
@@ -292,18 +294,26 @@ module hg_buffer_admission
         requested = request_port_i == hg_port_t'(port) && request_class_i == hg_class_e'(tclass);
         returned  = apply_q && apply_port_q == hg_port_t'(port)
                  && apply_class_q == hg_class_e'(tclass);
-        reserved_difference = {1'b0, reserved_used_q[port][tclass]}
-                            - {1'b0, returned ? apply_from_reserved_q : count_t'(0)};
-        reserved_left = reserved_difference[COUNT_W] ? '0 : reserved_difference[COUNT_W-1:0];
-        shared_left = shared_used_q[port][tclass] - (returned ? apply_from_shared_q : count_t'(0));
+        reserved_difference = {1'b0, reserved_used_q[port][tclass]} - {1'b0, apply_from_reserved_q};
+        if (!returned) begin
+          reserved_left = reserved_used_q[port][tclass];
+        end else if (reserved_difference[COUNT_W]) begin
+          reserved_left = '0;
+        end else begin
+          reserved_left = reserved_difference[COUNT_W-1:0];
+        end
+        shared_left = returned ? shared_used_q[port][tclass] - apply_from_shared_q
+                               : shared_used_q[port][tclass];
         reserved_used_d[port][tclass] = (requested && charge_reserved) ? reserved_left + 1'b1
                                                                        : reserved_left;
         shared_used_d[port][tclass] = (requested && charge_shared) ? shared_left + 1'b1
                                                                    : shared_left;
 
         // room for more than 0, 1 and 2 cells, the margin being signed
-        reserved_margin = {1'b0, count_t'(share_i[port][tclass].reserved)} - {1'b0, reserved_left};
-        shared_margin = {1'b0, count_t'(share_i[port][tclass].threshold)} - {1'b0, shared_left};
+        reserved_margin = {1'b0, count_t'(share_i[port][tclass].reserved)}
+                        - {1'b0, reserved_used_q[port][tclass]};
+        shared_margin = {1'b0, count_t'(share_i[port][tclass].threshold)}
+                      - {1'b0, shared_used_q[port][tclass]};
         for (int unsigned cells = 0; cells < 3; cells++) begin
           reserved_room[cells] = !reserved_margin[COUNT_W]
                               && reserved_margin[COUNT_W-1:0] > count_t'(cells);
@@ -338,13 +348,23 @@ module hg_buffer_admission
   end
 
   // The flags are checked against a direct compare with the share of the
-  // previous cycle. They hold their reset value for the first cycle.
+  // previous cycle. They agree except at the entry of the last cycle's
+  // return, where they may only refuse more, and hold their reset value for
+  // the first cycle.
 `ifndef SYNTHESIS
   hg_share_cfg_t [HG_PORTS-1:0][HG_CLASSES-1:0] share_last_q;
   logic                                         flags_valid_q;
+  logic                                         applied_q;
+  hg_port_t                                     applied_port_q;
+  hg_class_e                                    applied_class_q;
   logic                                         flags_match;
 
-  always_ff @(posedge clk_i) share_last_q <= share_i;
+  always_ff @(posedge clk_i) begin
+    share_last_q    <= share_i;
+    applied_q       <= apply_q;
+    applied_port_q  <= apply_port_q;
+    applied_class_q <= apply_class_q;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -358,11 +378,20 @@ module hg_buffer_admission
     flags_match = 1'b1;
     for (int unsigned port = 0; port < HG_PORTS; port++) begin
       for (int unsigned tclass = 0; tclass < HG_CLASSES; tclass++) begin
+        logic returned;
+        returned = applied_q && applied_port_q == hg_port_t'(port)
+                && applied_class_q == hg_class_e'(tclass);
         for (int unsigned cells = 0; cells < 2; cells++) begin
-          if (entry_reserved_below_q[port][tclass][cells]
-              != (32'(reserved_used_q[port][tclass]) + cells < 32'(share_last_q[port][tclass].reserved))
-              || entry_shared_below_q[port][tclass][cells]
-              != (32'(shared_used_q[port][tclass]) + cells < 32'(share_last_q[port][tclass].threshold)))
+          logic reserved_below;
+          logic shared_below;
+          reserved_below = 32'(reserved_used_q[port][tclass]) + cells
+                         < 32'(share_last_q[port][tclass].reserved);
+          shared_below = 32'(shared_used_q[port][tclass]) + cells
+                       < 32'(share_last_q[port][tclass].threshold);
+          if (returned ? (entry_reserved_below_q[port][tclass][cells] && !reserved_below)
+                      || (entry_shared_below_q[port][tclass][cells] && !shared_below)
+                       : entry_reserved_below_q[port][tclass][cells] != reserved_below
+                      || entry_shared_below_q[port][tclass][cells] != shared_below)
             flags_match = 1'b0;
         end
       end
