@@ -17,23 +17,37 @@ module hg_buffer_arbiter #(
 
   logic [INDEX_W-1:0] last_q;
 
-  // the requester after the last winner goes first
+  // The requester after the last winner goes first. The requests after it
+  // are placed below all requests in one vector and the lowest of that vector
+  // wins, so the pick is a set of OR trees with no index arithmetic.
+  logic [REQUESTS-1:0] after_last;
+  logic [2*REQUESTS-1:0] ordered;
+  logic [2*REQUESTS-1:0] first;
+
   always_comb begin
-    grant_o       = '0;
-    grant_index_o = '0;
-    grant_any_o   = 1'b0;
-    for (int unsigned offset = REQUESTS; offset >= 1; offset--) begin
-      logic [INDEX_W:0] candidate;
-      candidate = {1'b0, last_q} + (INDEX_W + 1)'(offset);
-      if (candidate >= (INDEX_W + 1)'(REQUESTS)) begin
-        candidate -= (INDEX_W + 1)'(REQUESTS);
-      end
-      if (request_i[candidate[INDEX_W-1:0]]) begin
-        grant_any_o   = 1'b1;
-        grant_index_o = candidate[INDEX_W-1:0];
-      end
+    for (int unsigned index = 0; index < REQUESTS; index++) begin
+      after_last[index] = INDEX_W'(index) > last_q;
     end
-    if (grant_any_o) grant_o[grant_index_o] = 1'b1;
+  end
+
+  assign ordered = {request_i, request_i & after_last};
+
+  always_comb begin
+    for (int unsigned position = 0; position < 2 * REQUESTS; position++) begin
+      logic [2*REQUESTS-1:0] below;
+      below = (2 * REQUESTS)'((1 << position) - 1);
+      first[position] = ordered[position] && (ordered & below) == '0;
+    end
+  end
+
+  assign grant_o     = first[REQUESTS-1:0] | first[2*REQUESTS-1:REQUESTS];
+  assign grant_any_o = |request_i;
+
+  always_comb begin
+    grant_index_o = '0;
+    for (int unsigned index = 0; index < REQUESTS; index++) begin
+      grant_index_o |= grant_o[index] ? INDEX_W'(index) : '0;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
