@@ -47,6 +47,7 @@ module hg_buffer_read
   // descriptors
   logic     [HG_PORTS-1:0] desc_grant;
   hg_port_t                desc_grant_port;
+  hg_cell_t                desc_grant_handle;
   logic                    desc_grant_any;
   logic                    desc_read_q;
   hg_port_t                desc_port_q;
@@ -68,6 +69,15 @@ module hg_buffer_read
 
   assign desc_rd_ready_o = desc_grant;
 
+  // the granted port's handle and address are taken through the one-hot
+  // grant, which is ready before the grant index
+  always_comb begin
+    desc_grant_handle = '0;
+    for (int unsigned port = 0; port < HG_PORTS; port++) begin
+      desc_grant_handle |= desc_grant[port] ? desc_rd_handle_i[port] : '0;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       desc_read_q         <= 1'b0;
@@ -80,7 +90,7 @@ module hg_buffer_read
     end else begin
       desc_read_q         <= desc_grant_any;
       desc_port_q         <= desc_grant_port;
-      desc_handle_q       <= desc_rd_handle_i[desc_grant_port];
+      desc_handle_q       <= desc_grant_handle;
       desc_data_q         <= desc_read_q;
       desc_data_port_q    <= desc_port_q;
       desc_rd_rsp_valid_o <= '0;
@@ -105,9 +115,10 @@ module hg_buffer_read
   );
 
   // beats
-  logic     [HG_PORTS-1:0] data_grant;
-  hg_port_t                data_grant_port;
-  logic                    data_grant_any;
+  logic          [HG_PORTS-1:0] data_grant;
+  hg_port_t                     data_grant_port;
+  hg_beat_addr_t                data_grant_addr;
+  logic                         data_grant_any;
 
   hg_buffer_arbiter #(
       .REQUESTS(HG_PORTS)
@@ -121,6 +132,13 @@ module hg_buffer_read
   );
 
   assign data_rd_ready_o = data_grant;
+
+  always_comb begin
+    data_grant_addr = '0;
+    for (int unsigned port = 0; port < HG_PORTS; port++) begin
+      data_grant_addr |= data_grant[port] ? data_rd_addr_i[port] : '0;
+    end
+  end
 
   typedef struct packed {
     logic          valid;
@@ -140,7 +158,7 @@ module hg_buffer_read
     end else begin
       read_q.valid <= data_grant_any;
       read_q.port  <= data_grant_port;
-      read_q.addr  <= data_rd_addr_i[data_grant_port];
+      read_q.addr  <= data_grant_addr;
       fetched_q    <= read_q;
       decoded_q    <= fetched_q;
     end
