@@ -576,3 +576,32 @@ and medium for a missed budget or target.
      - Top-level test ``register_access`` (one injection into the buffer data
        under a unicast frame, one into the queue links under a BE backlog,
        each logged exactly once).
+   * - R7-10
+     - The layout of ``hg_buffer_manager`` at 512 cells missed setup at the
+       slow corner by 252.3 ps after clock tree synthesis. The path ran from
+       the share configuration through the 81-way select of the looked-up
+       port and class and the compares of its counts into the admission
+       result, and the same select from the lookup register missed by
+       98.4 ps. Synthesized alone at production size the unit had +37.1 ps.
+       Timing of the same layout also showed the read arbiter from
+       ``data_rd_valid_i`` to the data RAM read address at -111 ps.
+     - medium
+     - Every port and class keeps registered flags, beside its counters,
+       that tell whether its reserved and shared counts, as they stand and
+       with one more cell, are below its share. The lookup selects only the
+       entry's four flags. The flags are computed from the count before a
+       return and the share of the previous cycle, so a share write reaches
+       admission one cycle later and a return one cycle later than before.
+       The specification binds neither cycle, and a return seen late can
+       only refuse a cell, never grant one. The round robin arbiter
+       (``hg_buffer_arbiter``, also used by the queue manager) picks through
+       OR trees with the same grants, and the read port takes the granted
+       handle and address through the one-hot grant.
+     - Assertion ``a_entry_flags`` (the flags against a direct compare in
+       every cycle), unit test ``unit-buffer``, ``make formal-buffer-bmc``,
+       top-level tests ``admission_limits``, ``buffer_exhaustion``,
+       ``forwarding``, ``register_access``, ``ecc_multicast``, ``queue_ecc``,
+       ``queue_ecc_multicast`` and ``queue_ecc_double_fault``.
+       ``make synth-unit UNIT=hg_buffer_manager``: +125.3 ps of setup slack
+       at the slow corner, at the return split, with +1,123 ps at the
+       admission result.
