@@ -295,13 +295,8 @@ module hg_buffer_admission
         returned  = apply_q && apply_port_q == hg_port_t'(port)
                  && apply_class_q == hg_class_e'(tclass);
         reserved_difference = {1'b0, reserved_used_q[port][tclass]} - {1'b0, apply_from_reserved_q};
-        if (!returned) begin
-          reserved_left = reserved_used_q[port][tclass];
-        end else if (reserved_difference[COUNT_W]) begin
-          reserved_left = '0;
-        end else begin
-          reserved_left = reserved_difference[COUNT_W-1:0];
-        end
+        reserved_left = !returned ? reserved_used_q[port][tclass]
+                      : reserved_difference[COUNT_W] ? '0 : reserved_difference[COUNT_W-1:0];
         shared_left = returned ? shared_used_q[port][tclass] - apply_from_shared_q
                                : shared_used_q[port][tclass];
         reserved_used_d[port][tclass] = (requested && charge_reserved) ? reserved_left + 1'b1
