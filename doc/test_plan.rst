@@ -56,8 +56,8 @@ the set is on the wire.
 No frame may be refused by buffer admission, except in the tests that
 overload a share on purpose (``buffer_exhaustion``, ``tt_accuracy``,
 ``servo_step_schedule``, ``reconfig_target``, ``reconfig_corners``,
-``reconfig_jumbo_commit``, ``schedule_start``, ``sync_reconfig`` and
-``step_guard``). There
+``reconfig_jumbo_commit``, ``schedule_start``, ``sync_reconfig``,
+``step_guard`` and ``tt_multicast_slot``). There
 the model judges every frame that reaches buffer admission. The cycles of the
 decision and of the release are not visible at the XGMII, so the model keeps
 two bounds of the cells charged to each ingress port and class and to the
@@ -796,6 +796,45 @@ own checks.
        11,700 ns. The frames at 7,300 and 11,400 ns must be policed, which
        holds only when a frame inside the jitter allowance moves ``next``
        from ``next`` and a policed frame moves nothing.
+   * - ``tt_multicast_slot``
+     - Two TT streams to ports 1, 2 and 4 in a 100 us cycle. Two frames of
+       each fill all six slots while the schedule is stopped, and a third
+       frame of one stream counts as ``TT_SLOT_FULL``. The schedule starts
+       so that the activation margin passes over both entries on port 2 and
+       one on port 4. In the next cycle a frame of stream 610 finds room on
+       port 1 alone and one of 611 on ports 1 and 4. Each is forwarded to
+       those ports only, counts as ``FORWARDED`` and moves no counter of the
+       full ports, and a further frame of each counts as ``TT_SLOT_FULL``.
+       ``TT_SLOT_FULL``, ``TT_LATE`` and ``TT_EMPTY`` of every port are read
+       before and after that cycle's entries and must match the model
+       (``TT_LATE`` 2, 4 and 3 frames on ports 1, 2 and 4), and one frame of
+       each stream then leaves all three ports. BE0 frames of up to 9,216
+       bytes run at line rate to ports 1 and 4, so every TT frame is checked
+       against its entry time and every lower-class frame against the guard.
+   * - ``class_wait_drr``
+     - The wait of a higher class on port 7. A BE0 frame of 9,216 or 1,518
+       bytes is on the wire with a BE1 frame queued behind it, and an RC0,
+       RC1 or BE5 frame ends 3 us to 0.4 us ahead of the BE0 frame's end and
+       then in 25.6 ns steps across the point where the port takes the BE1
+       frame. Then the same classes arrive every 2.9 us behind a line-rate
+       BE0 and BE1 backlog. Counting a frame as queued 512 ns after its last
+       byte, each higher frame must start within 248 byte times, the 12 ns
+       gap and the 160 ns fetch latency of the later of its queuing and the
+       point where at most 248 byte times remain ahead of it, 6.4 ns allowed
+       for the lane. One queued 160 ns or more before the end of the frame on
+       the wire must follow it within 15 bytes, and no lower frame may be
+       taken after a higher one was queued. The sweep must put frames both
+       right behind the frame on the wire and behind the BE1 frame. The
+       deficit round robin follows, with BE0 and BE1 quanta of 300 and 1,000
+       bytes. BE2 from three ports holds the port for 73 us while four ports
+       queue about 30 KB each of BE1 and BE0, jumbo frames and lengths at
+       the quanta among them, so every frame is queued before the first
+       choice. After a third of them have left, the quanta change to 0
+       (1,518 bytes) and 700. The order of BE1 and BE0 departures must be
+       exactly the one that the specification's round robin gives for the
+       queued frames. The first turn and the turn that first uses the new
+       quanta are free, but a turn that uses them must start after the
+       write. A BE0 quantum 10% off must not give the same order.
 
 Unit testbenches and proofs
 ---------------------------

@@ -18,7 +18,7 @@ TESTS := forwarding registers buffer_exhaustion throughput_random throughput_mix
 	sync_negative_step \
 	arrival_rx_reset reset_tx_first_cycle servo_step_schedule \
 	high_words counter_carry sync_mark_below_delay sync_step_collections \
-	register_access admission_limits
+	register_access admission_limits tt_multicast_slot class_wait_drr
 
 # about 17 and 8 CPU minutes, so they run by make test-long and not by make test
 LONG_TESTS := throughput_random_long throughput_mix_long

@@ -25,6 +25,7 @@ package hg_tb_pkg;
   typedef class hg_audit_tests;
   typedef class hg_count_tests;
   typedef class hg_limit_tests;
+  typedef class hg_queue_tests;
   `include "hg_tb_tests.svh"
   `include "hg_tb_underrun.svh"
   `include "hg_tb_mgmt_cases.svh"
@@ -44,4 +45,5 @@ package hg_tb_pkg;
   `include "hg_tb_audit_tests.svh"
   `include "hg_tb_count_tests.svh"
   `include "hg_tb_limit_tests.svh"
+  `include "hg_tb_queue_tests.svh"
 endpackage

@@ -2258,6 +2258,10 @@ class hg_test_runner;
         hg_limit_tests limits = new(tests);
         limits.run(name);
       end
+      "tt_multicast_slot", "class_wait_drr": begin
+        hg_queue_tests queues = new(tests);
+        queues.run(name);
+      end
       default: tb_error($sformatf("unknown test %s", name));
     endcase
     report(name, tests);
