@@ -814,9 +814,9 @@ own checks.
    * - ``class_wait_drr``
      - The wait of a higher class on port 7. A BE0 frame of 9,216 or 1,518
        bytes is on the wire with a BE1 frame queued behind it, and an RC0,
-       RC1 or BE5 frame ends 3 us to 0.4 us ahead of the BE0 frame's end and
-       then in 25.6 ns steps across the point where the port takes the BE1
-       frame. Then the same classes arrive every 2.9 us behind a line-rate
+       RC1 or BE5 frame is queued from 3 us to 0.2 us ahead of the BE0
+       frame's end, then from 600 ns before to 400 ns after it in 25.6 ns
+       steps, across the point where the port takes the BE1 frame. Then the same classes arrive every 2.9 us behind a line-rate
        BE0 and BE1 backlog. Counting a frame as queued 512 ns after its last
        byte, each higher frame must start within 248 byte times, the 12 ns
        gap and the 160 ns fetch latency of the later of its queuing and the
