@@ -811,6 +811,13 @@ own checks.
        each stream then leaves all three ports. BE0 frames of up to 9,216
        bytes run at line rate to ports 1 and 4, so every TT frame is checked
        against its entry time and every lower-class frame against the guard.
+       In the next twelve cycles every entry is empty, and RC0 frames to
+       port 2 end from 2,000 to 900 ns ahead of its first entry (1,518 bytes)
+       and from 700 to 40 ns ahead of its second (64 bytes). A frame that
+       does not leave ahead of the entry must start no earlier than T and
+       no later than 30.4 ns after the later of T + E and 160 ns past its
+       decision, taken as 512 ns after its last byte. Some frames must leave
+       ahead, and some must be held that were queued in time for T + E.
    * - ``class_wait_drr``
      - The wait of a higher class on port 7. A BE0 frame of 9,216 or 1,518
        bytes is on the wire with a BE1 frame queued behind it, and an RC0,

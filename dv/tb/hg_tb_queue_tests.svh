@@ -12,6 +12,14 @@ class hg_queue_tests;
   int unsigned      close_behind;
   realtime          widest_gap;
 
+  // RC0 frames aimed at the empty entries of port 2, by frame id, and what they did
+  real              aimed[int];
+  int unsigned      left_ahead;
+  int unsigned      held;
+  realtime          earliest_held               = 1.0e12;
+  realtime          latest_held;
+  int unsigned      held_early;
+
   // BE1 and BE0 departures of port 7 in order, per queue lengths, and the turn of each in a replay
   int               drr_order[$];
   int               drr_lengths[2][$];
@@ -75,10 +83,57 @@ class hg_queue_tests;
                ));
   endtask
 
+  // An empty entry resolves at its handling, at most 64 ns after T - 256 ns, and P becomes
+  // T + E. A frame that can no longer pass the guard is then committed with the launch time
+  // S, the later of P and its decision plus the fetch latency, up to 24 ns late. A frame is
+  // decided no later than 512 ns after its last byte.
+  function void check_held(hg_tt_tests dispatch);
+    hg_expect order[$] = env.model.departures[2];
+    realtime starts[$] = env.model.departure_starts[2];
+    foreach (order[j]) begin
+      real entry_ns;
+      realtime entry;
+      realtime bound;
+      realtime decided;
+      if (!aimed.exists(order[j].frame.id)) continue;
+      entry_ns = aimed[order[j].frame.id];
+      entry = dispatch.sim_at(entry_ns);
+      if (starts[j] < entry) begin
+        left_ahead++;
+        continue;
+      end
+      held++;
+      decided = order[j].queued_at + env.model.admission_bound;
+      bound = entry + real'(TtLaunchErrorNs) * 1000.0;
+      if (decided + 160000.0 > bound) bound = decided + 160000.0;
+      bound += 24000.0 + 6400.0;
+      if (decided + 160000.0 <= entry + real'(TtLaunchErrorNs) * 1000.0) held_early++;
+      if (starts[j] - entry < earliest_held) earliest_held = starts[j] - entry;
+      if (starts[j] - entry > latest_held) latest_held = starts[j] - entry;
+      if (starts[j] > bound)
+        tb_error($sformatf(
+                 "port 2: RC0 frame queued by %.1f ns held at the empty entry at %.1f ns started %.1f ns after it, bound %.1f ns",
+                 (decided - entry) * 1.0e-3,
+                 entry_ns,
+                 (starts[j] - entry) * 1.0e-3,
+                 (bound - entry) * 1.0e-3
+                 ));
+    end
+    if (left_ahead + held != 24)
+      tb_error($sformatf("%0d of 24 RC0 frames to port 2 were found", left_ahead + held));
+    if (left_ahead == 0 || held_early == 0 || held == held_early)
+      tb_error($sformatf(
+               "the sweep sent %0d RC0 frames ahead of an empty entry and held %0d, %0d of them queued in time for its launch",
+               left_ahead,
+               held,
+               held_early
+               ));
+  endfunction
+
   task run_multicast_slot();
     hg_tt_tests dispatch = new(tests);
     hg_tt_model tt = dispatch.tt;
-    int streams[$] = '{610, 611, 612};
+    int streams[$] = '{610, 611, 612, 613};
     int ports[$] = '{1, 2, 4};
     longint first_cycle;
     real base;
@@ -98,6 +153,7 @@ class hg_queue_tests;
 
     // BE0 of up to 9,216 bytes at line rate to ports 1 and 4 around their entries
     env.api.add_stream(stream_mac(612), 12'd1, 612, 0, 9'h012);
+    env.api.add_stream(stream_mac(613), 12'd1, 613, ClassRc0, 9'h004, 1'b0, 3'd0, 0, 1000000);
     env.model.buffer_may_drop = 1'b1;
     dispatch.sched.load_tables(0);
     dispatch.sched.validate_and_compare(0);
@@ -140,13 +196,25 @@ class hg_queue_tests;
                tt.late[4].frames
                ));
 
-    // one frame of each in the third cycle leaves every port, the fourth cycle is empty
+    // one frame of each in the third cycle leaves every port, and the next twelve cycles are empty
     base = dispatch.cycle_start(first_cycle + 2);
     dispatch.send_tt_at(6, env.make_frame(dispatch.tt_mac(610), 6, 600), base + 12000.0);
     dispatch.send_tt_at(6, env.make_frame(dispatch.tt_mac(611), 6, 650), base + 13000.0);
-    base = dispatch.cycle_start(first_cycle + 3);
+
+    // RC0 frames to port 2 ending ahead of its empty entries, 1,518 bytes from 2,000 to 900 ns
+    // ahead of the first and 64 bytes from 700 to 40 ns ahead of the second
+    env.model.record_departures = 1'b1;
+    for (int k = 0; k < 24; k++) begin
+      int  length = k % 2 == 0 ? 1514 : 60;
+      real ahead = k % 2 == 0 ? 2000.0 - 100.0 * real'(k / 2) : 700.0 - 60.0 * real'(k / 2);
+      real entry_ns = dispatch.cycle_start(first_cycle + 3 + k / 2) + (k % 2 == 0 ? 30000.0 : 32000.0);
+      hg_frame frame = env.make_frame(stream_mac(613), 3, length);
+      aimed[frame.id] = entry_ns;
+      dispatch.send_tt_at(3, frame, entry_ns - ahead - real'(length + 12) * 0.8);
+    end
+    base = dispatch.cycle_start(first_cycle + 14);
     dispatch.wait_ns(base + 95000.0);
-    check_tt_counters(dispatch, ports, "after the fourth cycle's entries");
+    check_tt_counters(dispatch, ports, "after the last cycle's entries");
     dispatch.sched.stop(base + 95000.0);
     dispatch.stop_feeds();
 
@@ -156,10 +224,13 @@ class hg_queue_tests;
     dispatch.finish(streams);
     tests.finish_and_check(streams);
     check_slot_full(6, 3, "at the end");
+    check_held(dispatch);
     tests.results = $sformatf(
         {
           "TT_LATE frames on ports 1/2/4 %0d/%0d/%0d, TT_EMPTY %0d/%0d/%0d, TT frames sent %0d/%0d/%0d, ",
-          "worst start error %s, guard checked at %0d entries, BE0 frames offered %0d"
+          "worst start error %s, guard checked at %0d entries (closest lower-class end %.1f ns ",
+          "before an entry), BE0 frames offered %0d; RC0 frames at empty entries: %0d left ahead, ",
+          "%0d held (%0d queued in time for T + E), starting %.1f to %.1f ns after the entry"
         },
         tt.late[1].frames,
         tt.late[2].frames,
@@ -172,7 +243,13 @@ class hg_queue_tests;
         tt.launched[4],
         tt.accuracy_text(),
         tt.guard_checked,
-        dispatch.feeds[5].be_sent
+        tt.closest_end,
+        dispatch.feeds[5].be_sent,
+        left_ahead,
+        held,
+        held_early,
+        earliest_held * 1.0e-3,
+        latest_held * 1.0e-3
     );
   endtask
 
