@@ -814,9 +814,10 @@ own checks.
        In the next twelve cycles every entry is empty, and RC0 frames to
        port 2 end from 2,000 to 900 ns ahead of its first entry (1,518 bytes)
        and from 700 to 40 ns ahead of its second (64 bytes). A frame that
-       does not leave ahead of the entry must start no earlier than T and
-       no later than 30.4 ns after the later of T + E and 160 ns past its
-       decision, taken as 512 ns after its last byte. Some frames must leave
+       does not leave ahead of the entry must start no earlier than T + E,
+       less 3.2 ns for the lane and 1 ns for the image of T, and no later
+       than 30.4 ns after the later of T + E and 160 ns past its decision,
+       taken as 512 ns after its last byte. Some frames must leave
        ahead, and some must be held that were queued in time for T + E.
    * - ``class_wait_drr``
      - The wait of a higher class on port 7. A BE0 frame of 9,216 or 1,518

@@ -110,6 +110,14 @@ class hg_queue_tests;
       if (decided + 160000.0 <= entry + real'(TtLaunchErrorNs) * 1000.0) held_early++;
       if (starts[j] - entry < earliest_held) earliest_held = starts[j] - entry;
       if (starts[j] - entry > latest_held) latest_held = starts[j] - entry;
+      // S is T + E or later, and a launch takes the lane that holds S; the image of T in
+      // continuous time may be 1 ns off and the model's time 2 ns
+      if (starts[j] < entry + (real'(TtLaunchErrorNs) - 3.2 - 1.0 - dispatch.tt.calibration_ns) * 1000.0)
+        tb_error($sformatf(
+                 "port 2: RC0 frame held at the empty entry at %.1f ns started %.1f ns after it, before T + E",
+                 entry_ns,
+                 (starts[j] - entry) * 1.0e-3
+                 ));
       if (starts[j] > bound)
         tb_error($sformatf(
                  "port 2: RC0 frame queued by %.1f ns held at the empty entry at %.1f ns started %.1f ns after it, bound %.1f ns",
