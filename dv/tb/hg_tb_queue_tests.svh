@@ -159,7 +159,7 @@ class hg_queue_tests;
     tt.tables[0][4].push_back('{offset: 36000, stream: 610, next_cycle: 1'b0});
     tt.tables[0][4].push_back('{offset: 82000, stream: 611, next_cycle: 1'b0});
 
-    // BE0 of up to 9,216 bytes at line rate to ports 1 and 4 around their entries
+    // BE0 of up to 9,216 bytes at line rate to ports 1 and 4 around their entries, RC0 to port 2
     env.api.add_stream(stream_mac(612), 12'd1, 612, 0, 9'h012);
     env.api.add_stream(stream_mac(613), 12'd1, 613, ClassRc0, 9'h004, 1'b0, 3'd0, 0, 1000000);
     env.model.buffer_may_drop = 1'b1;
@@ -179,8 +179,10 @@ class hg_queue_tests;
     dispatch.send_tt_at(6, env.make_frame(dispatch.tt_mac(610), 6, 1514), base + 16000.0);
     dispatch.sched.start(0, base + 25000.0);
 
-    // the entries on ports 1 and 4 send the oldest frame, so the next frame of 610 finds room on
-    // port 1 alone and that of 611 on ports 1 and 4; one more of each finds every slot full
+    // The entries on ports 1 and 4 send the oldest frame, so the next frame of 610 finds room on
+    // port 1 alone and that of 611 on ports 1 and 4, and one more of each finds every slot full.
+    // No counter kind is given for a copy that a full slot refuses, so the model counts the
+    // frame as forwarded and moves no counter of the full ports.
     base = dispatch.cycle_start(first_cycle + 1);
     dispatch.send_tt_at(6, env.make_frame(dispatch.tt_mac(610), 6, 400), base + 12000.0);
     dispatch.send_tt_at(6, env.make_frame(dispatch.tt_mac(611), 6, 450), base + 13000.0);
