@@ -24,7 +24,7 @@ TESTS := forwarding registers buffer_exhaustion throughput_random throughput_mix
 LONG_TESTS := throughput_random_long throughput_mix_long
 
 # tests of a few CPU minutes each, started first when tests run side by side
-SLOW_TESTS := sync_target sync_faulty sync_coldstart tt_accuracy tt_guard reconfig_target sync_eight_masters sync_negative_step
+SLOW_TESTS := sync_target sync_faulty sync_coldstart tt_accuracy tt_guard reconfig_target sync_eight_masters sync_negative_step tt_multicast_slot
 
 # protocols that tshark must find in a test's egress captures
 forwarding_PROTOCOLS := eth vlan ieee8021ad ip ipv6 arp udp tcp icmp
