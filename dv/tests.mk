@@ -20,13 +20,13 @@ TESTS := forwarding registers buffer_exhaustion throughput_random throughput_mix
 	high_words counter_carry sync_mark_below_delay sync_step_collections \
 	sync_step_back_delay sync_step_below_zero tt_time_wrap \
 	register_access admission_limits policing_edges mac_start_in_frame \
-	irq_ecc_logs counter_snapshot
+	irq_ecc_logs counter_snapshot tt_multicast_slot class_wait_drr
 
 # about 17 and 8 CPU minutes, so they run by make test-long and not by make test
 LONG_TESTS := throughput_random_long throughput_mix_long
 
 # tests of a few CPU minutes each, started first when tests run side by side
-SLOW_TESTS := sync_target sync_faulty sync_coldstart tt_accuracy tt_guard reconfig_target sync_eight_masters sync_negative_step
+SLOW_TESTS := sync_target sync_faulty sync_coldstart tt_accuracy tt_guard reconfig_target sync_eight_masters sync_negative_step tt_multicast_slot
 
 # protocols that tshark must find in a test's egress captures
 forwarding_PROTOCOLS := eth vlan ieee8021ad ip ipv6 arp udp tcp icmp

@@ -2268,6 +2268,10 @@ class hg_test_runner;
         hg_rule_tests rules = new(tests);
         rules.run(name);
       end
+      "tt_multicast_slot", "class_wait_drr": begin
+        hg_queue_tests queues = new(tests);
+        queues.run(name);
+      end
       default: tb_error($sformatf("unknown test %s", name));
     endcase
     report(name, tests);
