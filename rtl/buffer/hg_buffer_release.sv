@@ -196,7 +196,7 @@ module hg_buffer_release
   `HG_ASSERT(
       a_destinations_legal, clk_i, rst_ni,
       !stage2_q.valid || (stage2_q.request.destinations != '0 && 32'(stage2_q.request.destinations) <= HG_PORTS))
-  `HG_ASSERT(a_free_held, clk_i, rst_ni, free_valid_i && !free_ready_o |=> free_valid_i)
+  `HG_ASSERT_NEXT(a_free_held, clk_i, rst_ni, free_valid_i && !free_ready_o, free_valid_i)
   `HG_ASSERT(a_free_not_empty, clk_i, rst_ni, !free_valid_i || free_i.cells != '0)
 
 endmodule

@@ -313,8 +313,8 @@ module hg_buffer_write
   end
 
   for (genvar port = 0; port < HG_PORTS; port++) begin : g_check
-    `HG_ASSERT(a_beat_held, clk_i, rst_ni,
-               beat_valid_i[port] && !beat_ready_o[port] |=> beat_valid_i[port])
+    `HG_ASSERT_NEXT(a_beat_held, clk_i, rst_ni, beat_valid_i[port] && !beat_ready_o[port],
+                    beat_valid_i[port])
     `HG_ASSERT(
         a_sof_starts_frame, clk_i, rst_ni,
         !(beat_valid_i[port] && beat_ready_o[port]) || (beat_i[port].sof != in_frame_q[port]))

@@ -258,7 +258,7 @@ module hg_free_lists
   `HG_INVARIANT(a_response_expected, clk_i, rst_ni, !pop_rsp_valid_i || pending_q[pop_rsp_list_i])
   `HG_INVARIANT(a_no_splice_over_pop, clk_i, rst_ni, !splice_fire || !pending_q[splice_list])
   `HG_ASSERT(a_splice_not_empty, clk_i, rst_ni, !splice_valid_i || splice_cells_i != '0)
-  `HG_ASSERT(a_splice_stable, clk_i, rst_ni, splice_valid_i && !splice_ready_o |=> splice_valid_i)
+  `HG_ASSERT_NEXT(a_splice_stable, clk_i, rst_ni, splice_valid_i && !splice_ready_o, splice_valid_i)
   `HG_COVER(c_splice_to_empty, clk_i, rst_ni, splice_fire && splice_to_empty)
 
 endmodule

@@ -477,7 +477,7 @@ module hg_cuckoo_insert
     end
   end
 
-`ifndef SYNTHESIS
+`ifdef HG_CHECKS
   logic victim_matches;
 
   assign victim_matches = victim_q == bucket_q[victim_way_q][victim_slot_q];
@@ -498,16 +498,17 @@ module hg_cuckoo_insert
   `HG_INVARIANT(a_depth_bound, clk_i, rst_ni, depth_q <= depth_t'(MAX_MOVES))
   `HG_INVARIANT(a_move_bound, clk_i, rst_ni, move_q <= depth_q)
   `HG_INVARIANT(a_tries_bound, clk_i, rst_ni, tries_q <= TRY_W'(MAX_TRIES))
-  `HG_INVARIANT(a_one_write, clk_i, rst_ni, $onehot0(way_wr_en_o))
-  `HG_INVARIANT(a_victim_select, clk_i, rst_ni, $onehot(victim_select_q))
+  `HG_INVARIANT(a_one_write, clk_i, rst_ni, (way_wr_en_o & (way_wr_en_o - 1'b1)) == '0)
+  `HG_INVARIANT(a_victim_select, clk_i, rst_ni,
+                victim_select_q != '0 && (victim_select_q & (victim_select_q - 1'b1)) == '0)
   `HG_INVARIANT(a_victim_entry, clk_i, rst_ni,
                 (state_q != ST_CAND_CHECK && state_q != ST_WALK_CHECK) || victim_matches)
   `HG_INVARIANT(a_victim_in_walk_way, clk_i, rst_ni,
                 state_q != ST_WALK_CHECK || victim_way_q == walk_way_q)
 
-  `HG_ASSERT(a_request_held, clk_i, rst_ni,
-             table_req_valid_i && !table_req_ready_o |=> table_req_valid_i)
-  `HG_ASSERT(a_response_idle, clk_i, rst_ni, table_rsp_valid_o |-> state_q == ST_IDLE)
+  `HG_ASSERT_NEXT(a_request_held, clk_i, rst_ni, table_req_valid_i && !table_req_ready_o,
+                  table_req_valid_i)
+  `HG_ASSERT_IMPLIES(a_response_idle, clk_i, rst_ni, table_rsp_valid_o, state_q == ST_IDLE)
   `HG_COVER(c_revisit, clk_i, rst_ni, state_q == ST_WALK_READ && revisit)
   `HG_COVER(c_path_too_long, clk_i, rst_ni,
             state_q == ST_WALK_CHECK && !walk_has_free && depth_q == depth_t'(MAX_MOVES))

@@ -79,7 +79,7 @@ module hg_dispatch_table
   `HG_INVARIANT(a_access_index_range, clk_i, rst_ni,
                 !access_valid_i || 32'(access_i.index) < DISPATCH_ENTRIES)
   `HG_INVARIANT(a_one_reader, clk_i, rst_ni, !(walk_pending_q && access_pending_q))
-  `HG_ASSERT(a_access_held, clk_i, rst_ni,
-             access_valid_i && !access_ready_o |=> access_valid_i && $stable(access_i))
+  `HG_ASSERT_NEXT(a_access_held, clk_i, rst_ni, access_valid_i && !access_ready_o,
+                  access_valid_i && access_i == $past(access_i))
 
 endmodule

@@ -253,10 +253,9 @@ module hg_lower_select
   `HG_INVARIANT(a_commit_guarded, clk_i, rst_ni, !commit || (commit_ready_i && $signed
                 ({2'b00, pick.length}) <= limit_i))
   `HG_INVARIANT(a_drop_over_gap, clk_i, rst_ni, !drop_taken || (gap_enable_i && over[drop_queue]))
-  `HG_ASSERT(a_no_pop_before_update, clk_i, rst_ni, deq_valid_o |=> !deq_valid_o)
-  `HG_ASSERT(a_pop_shown, clk_i, rst_ni, deq_valid_o |=> !qhead_i[$past(deq_queue_o)
-                                         ].valid || qhead_i[$past(deq_queue_o)].handle != $past
-                                         (offer_o.handle))
+  `HG_ASSERT_NEXT(a_no_pop_before_update, clk_i, rst_ni, deq_valid_o, !deq_valid_o)
+  `HG_ASSERT_NEXT(a_pop_shown, clk_i, rst_ni, deq_valid_o, !qhead_i[$past(deq_queue_o)
+                  ].valid || qhead_i[$past(deq_queue_o)].handle != $past(offer_o.handle))
 
   // deficits
   `HG_INVARIANT(a_deficit_bound, clk_i, rst_ni,

@@ -233,8 +233,8 @@ module hg_slot_service
       !(state_q == SERVE_SEND) || (frame_q.present && !frame_q.late && frame_q.target_cycle == target_q))
   `HG_INVARIANT(a_late_frame_old, clk_i, rst_ni, !(state_q == SERVE_LATE) || $signed
                 (frame_q.target_cycle - target_q) < 0)
-  `HG_ASSERT(a_fetch_held, clk_i, rst_ni,
-             fetch_valid_o && !fetch_ready_i |=> fetch_valid_o && $stable(fetch_o))
-  `HG_ASSERT(a_event_held, clk_i, rst_ni, event_valid_o && !event_ready_i |=> event_valid_o)
+  `HG_ASSERT_NEXT(a_fetch_held, clk_i, rst_ni, fetch_valid_o && !fetch_ready_i,
+                  fetch_valid_o && fetch_o == $past(fetch_o))
+  `HG_ASSERT_NEXT(a_event_held, clk_i, rst_ni, event_valid_o && !event_ready_i, event_valid_o)
 
 endmodule

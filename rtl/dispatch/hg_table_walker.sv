@@ -624,14 +624,14 @@ module hg_table_walker
   `HG_INVARIANT(a_no_load_while_pending, clk_i, rst_ni, !(need_load_q && loaded_valid_q))
   `HG_INVARIANT(a_start_seek_waits, clk_i, rst_ni, !limit_busy_q || !issue)
   `HG_INVARIANT(a_start_margin, clk_i, rst_ni, !(hand_over && start_check_q && result_early_q))
-  `HG_ASSERT(a_entry_held, clk_i, rst_ni,
-             entry_valid_o && !entry_ready_i |=> entry_valid_o && $stable(entry_stream_o)
-             && $stable(entry_target_o) || !time_live || reload)
-  `HG_ASSERT(a_hand_over_in_lead, clk_i, rst_ni, hand_over |-> $signed
-                                                 (entry_time_o - timebus_i.continuous_ns[31:0])
-                                                 <= $signed(32'(HG_DISPATCH_LEAD_NS)))
+  `HG_ASSERT_NEXT(a_entry_held, clk_i, rst_ni, entry_valid_o && !entry_ready_i,
+                  entry_valid_o && entry_stream_o == $past(entry_stream_o)
+                  && entry_target_o == $past(entry_target_o) || !time_live || reload)
+  `HG_ASSERT_IMPLIES(a_hand_over_in_lead, clk_i, rst_ni, hand_over, $signed
+                     (entry_time_o - timebus_i.continuous_ns[31:0]) <= $signed
+                     (32'(HG_DISPATCH_LEAD_NS)))
 
-`ifndef SYNTHESIS
+`ifdef HG_CHECKS
   // the held guard time of one entry moves seldom, or the guard never settles
   localparam int unsigned STEADY_CYCLES = 16;
 

@@ -284,10 +284,10 @@ module hg_slot_pipeline
   assign rsp_valid_o     = rsp_valid_q;
   assign rsp_o           = rsp_q;
 
-  `HG_ASSERT(no_operations_during_init, clk_i, rst_ni,
-             !init_done_q |-> !(enq_valid_i || req_valid_i))
-  `HG_ASSERT(waiting_no_overflow, clk_i, rst_ni,
-             waiting_push |-> (waiting_fill_q != (WAITING_W + 1)'(WAITING)) || waiting_pop)
+  `HG_ASSERT_IMPLIES(no_operations_during_init, clk_i, rst_ni, !init_done_q,
+                     !(enq_valid_i || req_valid_i))
+  `HG_ASSERT_IMPLIES(waiting_no_overflow, clk_i, rst_ni, waiting_push,
+                     (waiting_fill_q != (WAITING_W + 1)'(WAITING)) || waiting_pop)
   `HG_INVARIANT(slot_frames_in_range, clk_i, rst_ni, !modify_valid_q || (slot.frames != 2'd3))
 
 endmodule

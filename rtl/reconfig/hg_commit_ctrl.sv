@@ -379,10 +379,10 @@ module hg_commit_ctrl
                 !(state_q == COMMIT_ARMED || state_q == COMMIT_PENDING) || retire_q == '0)
   `HG_INVARIANT(a_commit_retired_unvalidated, clk_i, rst_ni,
                 !epoch_q.running || retire_q == '0 || !validated_q[!epoch_q.active])
-  `HG_ASSERT(a_commit_pending_ends_in_flip, clk_i, rst_ni,
-             state_q == COMMIT_PENDING && !stop |=> state_q == COMMIT_PENDING || activated_q)
-  `HG_ASSERT(a_commit_hold_through_flip, clk_i, rst_ni, activate |=> step_hold_o)
-  `HG_ASSERT(a_commit_flip_once, clk_i, rst_ni, activate |=> epoch_q.active != $past
-                                                (epoch_q.active) && !epoch_q.pending)
+  `HG_ASSERT_NEXT(a_commit_pending_ends_in_flip, clk_i, rst_ni, state_q == COMMIT_PENDING && !stop,
+                  state_q == COMMIT_PENDING || activated_q)
+  `HG_ASSERT_NEXT(a_commit_hold_through_flip, clk_i, rst_ni, activate, step_hold_o)
+  `HG_ASSERT_NEXT(a_commit_flip_once, clk_i, rst_ni, activate, epoch_q.active != $past
+                  (epoch_q.active) && !epoch_q.pending)
 
 endmodule

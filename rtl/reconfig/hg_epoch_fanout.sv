@@ -39,14 +39,14 @@ module hg_epoch_fanout
 
   // an activation comes from a pending commit and keeps the bank of the
   // cycles on both sides of its boundary
-  `HG_ASSERT(a_epoch_flip_pending, clk_i, rst_ni,
-             $past(epoch_o[0].running) && epoch_o[0].running && $past(epoch_o[0].active)
-             != epoch_o[0].active |-> $past(epoch_o[0].pending))
-  `HG_ASSERT(a_epoch_flip_keeps_banks, clk_i, rst_ni,
-             $past(epoch_o[0].running) && epoch_o[0].running && $past(epoch_o[0].active)
-             != epoch_o[0].active |-> hg_cycle_bank($past(epoch_o[0]), epoch_o[0].since_cycle
-             ) == hg_cycle_bank(epoch_o[0], epoch_o[0].since_cycle) && hg_cycle_bank(
-             $past(epoch_o[0]), epoch_o[0].since_cycle - 1'b1) == hg_cycle_bank(
-             epoch_o[0], epoch_o[0].since_cycle - 1'b1))
+  `HG_ASSERT_IMPLIES(a_epoch_flip_pending, clk_i, rst_ni, $past(epoch_o[0].running)
+                     && epoch_o[0].running && $past(epoch_o[0].active) != epoch_o[0].active,
+                     $past(epoch_o[0].pending))
+  `HG_ASSERT_IMPLIES(a_epoch_flip_keeps_banks, clk_i, rst_ni, $past(epoch_o[0].running)
+                     && epoch_o[0].running && $past(epoch_o[0].active) != epoch_o[0].active,
+                     hg_cycle_bank($past(epoch_o[0]), epoch_o[0].since_cycle) == hg_cycle_bank(
+                     epoch_o[0], epoch_o[0].since_cycle) && hg_cycle_bank(
+                     $past(epoch_o[0]), epoch_o[0].since_cycle - 1'b1) == hg_cycle_bank(
+                     epoch_o[0], epoch_o[0].since_cycle - 1'b1))
 
 endmodule
