@@ -270,11 +270,13 @@ module hg_cuckoo_harness
   `HG_INVARIANT(a_insert_sees_present_key, clk_i, rst_ni, !table_rsp_valid_o || insert_answer_ok)
   `HG_INVARIANT(a_write_fits, clk_i, rst_ni, way_wr_en == '0 || write_fits)
 
-  `HG_ASSERT(a_present_key_stored_sva, clk_i, rst_ni, watch_present_q |-> watch_stored)
-  `HG_ASSERT(a_failed_command_changes_nothing_sva, clk_i, rst_ni,
-             table_rsp_valid_o && table_rsp.status != HG_TBL_OK |-> unchanged)
-  `HG_ASSERT(a_lookup_finds_present_key_sva, clk_i, rst_ni, table_rsp_valid_o |-> lookup_answer_ok)
-  `HG_ASSERT(a_insert_sees_present_key_sva, clk_i, rst_ni, table_rsp_valid_o |-> insert_answer_ok)
+  `HG_ASSERT_IMPLIES(a_present_key_stored_sva, clk_i, rst_ni, watch_present_q, watch_stored)
+  `HG_ASSERT_IMPLIES(a_failed_command_changes_nothing_sva, clk_i, rst_ni,
+                     table_rsp_valid_o && table_rsp.status != HG_TBL_OK, unchanged)
+  `HG_ASSERT_IMPLIES(a_lookup_finds_present_key_sva, clk_i, rst_ni, table_rsp_valid_o,
+                     lookup_answer_ok)
+  `HG_ASSERT_IMPLIES(a_insert_sees_present_key_sva, clk_i, rst_ni, table_rsp_valid_o,
+                     insert_answer_ok)
 
 `ifdef FORMAL
   // a starting table that insertions could have built: every key in one of its own buckets, once
@@ -315,11 +317,19 @@ module hg_cuckoo_harness
     formal_first_q <= 1'b0;
   end
 
+  // a request is held until it is taken, as a_request_held of the engine requires
+  logic request_waiting_q;
+
+  always_ff @(posedge clk_i) begin
+    request_waiting_q <= rst_ni && table_req_valid_i && !table_req_ready_o;
+  end
+
   always_comb begin
     assume (rst_ni == !formal_first_q);
     if (formal_first_q) begin
       assume (start_consistent);
     end
+    assume (!request_waiting_q || table_req_valid_i);
   end
 
   // way writes of the running command
@@ -526,7 +536,8 @@ module hg_cuckoo_harness
   logic walk_step;
 
   assign path_bounds = (!walking || (depth != '0 && depth <= 3'(MAX_MOVES)))
-                    && (!moving || (depth != '0 && depth <= 3'(MAX_MOVES) && move <= depth));
+                    && (!moving || (depth != '0 && depth <= 3'(MAX_MOVES) && move <= depth))
+                    && (moving || move == '0);
   assign walk_step = walk_way == !path_way[depth-3'd1] && walk_bucket == bucket_of(
       walk_way, walk_entry.key
   ) && walk_entry.valid && entry_fits(

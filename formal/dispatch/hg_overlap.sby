@@ -31,7 +31,11 @@ cover
 # An induction would need a bound on these waits, which the specification
 # does not give.
 #
-# The invariants task stays bounded too. An induction at depth 10 fails at
+# The invariants task checks the dispatcher's own properties, the
+# invariants and the concurrent ones, with a port that takes no fetch in the
+# cycle after one it took, as the egress port does (see SPACED_FETCH in the
+# harness). The lower-class selector dequeues at most every other cycle only
+# because of that pause. The task stays bounded too. An induction at depth 10 fails at
 # a_start_ahead from a state in which the projected end of the wire lies
 # about 2^31 ns ahead of time. With the egress port always ready and a sync
 # frame at every head, each launch-tagged commit lets the cap of the
@@ -66,7 +70,7 @@ cover: btor btormc
 prove: read_slang -D FORMAL -I rtl/include --top hg_overlap_harness hg_pkg.sv hg_ram_1r1w.sv hg_dispatch_table.sv hg_table_walker.sv hg_slot_service.sv hg_guard_limit.sv hg_wire_projection.sv hg_lower_select.sv hg_dispatch.sv hg_overlap_harness.sv
 bmc: read_slang -D FORMAL -I rtl/include -G ALLOW_STOP=0 --top hg_overlap_harness hg_pkg.sv hg_ram_1r1w.sv hg_dispatch_table.sv hg_table_walker.sv hg_slot_service.sv hg_guard_limit.sv hg_wire_projection.sv hg_lower_select.sv hg_dispatch.sv hg_overlap_harness.sv
 narrow: read_slang -D FORMAL -I rtl/include -G ALLOW_STOP=0 -G NARROW=1 --top hg_overlap_harness hg_pkg.sv hg_ram_1r1w.sv hg_dispatch_table.sv hg_table_walker.sv hg_slot_service.sv hg_guard_limit.sv hg_wire_projection.sv hg_lower_select.sv hg_dispatch.sv hg_overlap_harness.sv
-invariants: read_slang -D FORMAL -I rtl/include --top hg_overlap_harness hg_pkg.sv hg_ram_1r1w.sv hg_dispatch_table.sv hg_table_walker.sv hg_slot_service.sv hg_guard_limit.sv hg_wire_projection.sv hg_lower_select.sv hg_dispatch.sv hg_overlap_harness.sv
+invariants: read_slang -D FORMAL -I rtl/include -G SPACED_FETCH=1 --top hg_overlap_harness hg_pkg.sv hg_ram_1r1w.sv hg_dispatch_table.sv hg_table_walker.sv hg_slot_service.sv hg_guard_limit.sv hg_wire_projection.sv hg_lower_select.sv hg_dispatch.sv hg_overlap_harness.sv
 cover: read_slang -D FORMAL -I rtl/include -G ALLOW_STOP=0 -G NARROW=1 -G ZERO_TIME=1 --top hg_overlap_harness hg_pkg.sv hg_ram_1r1w.sv hg_dispatch_table.sv hg_table_walker.sv hg_slot_service.sv hg_guard_limit.sv hg_wire_projection.sv hg_lower_select.sv hg_dispatch.sv hg_overlap_harness.sv
 prep -top hg_overlap_harness
 # the dispatcher's own invariants are left to the invariants task, which

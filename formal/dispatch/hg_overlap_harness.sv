@@ -10,7 +10,10 @@ module hg_overlap_harness
     // found quickly
     parameter bit          NARROW           = 1'b0,
     // 1 also starts time and the cycle count at zero, for the cover run only
-    parameter bit          ZERO_TIME        = 1'b0
+    parameter bit          ZERO_TIME        = 1'b0,
+    // 1 makes the port take no fetch in the cycle after one it took, as the
+    // egress port does, which the lower-class selector relies on
+    parameter bit          SPACED_FETCH     = 1'b0
 ) (
     input logic clk_i,
     // disable iff in the assertions samples the reset as a plain signal
@@ -237,9 +240,12 @@ module hg_overlap_harness
   logic started_q = 1'b0;
   logic running_q;
 
+  logic fetch_taken_q;
+
   always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-    running_q <= rst_ni && running_i;
+    started_q     <= 1'b1;
+    running_q     <= rst_ni && running_i;
+    fetch_taken_q <= rst_ni && fetch_valid && fetch_ready_i;
   end
 
   // the table of the active bank: sorted offsets inside the cycle, as the
@@ -253,6 +259,7 @@ module hg_overlap_harness
   always_comb begin
     assume (rst_ni == started_q);
     assume (ALLOW_STOP || !running_q || running_i);
+    assume (!SPACED_FETCH || !fetch_taken_q || !fetch_ready_i);
     assume (cycle_len_q >= hg_cycle_ns_t'(512) && cycle_ns_q < cycle_len_q);
     assume (length_q[0] <= hg_entry_count_t'(DISPATCH_ENTRIES));
     assume (length_q[1] <= hg_entry_count_t'(DISPATCH_ENTRIES));
