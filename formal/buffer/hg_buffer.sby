@@ -23,7 +23,7 @@ bmc: smtbmc yices
 cover: btor btormc
 
 [script]
-read_slang -DFORMAL -I. --top hg_buffer_formal hg_pkg.sv hg_secded_pkg.sv hg_ram_1r1w.sv hg_secded_enc.sv hg_secded_dec.sv hg_buffer_arbiter.sv hg_buffer_admission.sv hg_free_lists.sv hg_cell_links.sv hg_buffer_write.sv hg_buffer_read.sv hg_buffer_release.sv hg_buffer_manager.sv hg_buffer_formal.sv
+read_slang --no-synthesis-define -DFORMAL -I. --top hg_buffer_formal hg_pkg.sv hg_secded_pkg.sv hg_ram_1r1w.sv hg_secded_enc.sv hg_secded_dec.sv hg_buffer_arbiter.sv hg_buffer_admission.sv hg_free_lists.sv hg_cell_links.sv hg_buffer_write.sv hg_buffer_read.sv hg_buffer_release.sv hg_buffer_manager.sv hg_buffer_formal.sv
 prep -top hg_buffer_formal
 
 [files]

@@ -22,7 +22,7 @@ prove: smtbmc bitwuzla
 cover: btor btormc
 
 [script]
-read_slang -D FORMAL -I rtl/include --top hg_cuckoo_harness hg_pkg.sv hg_cuckoo_pkg.sv hg_cuckoo_insert.sv hg_cuckoo_harness.sv
+read_slang --no-synthesis-define -D FORMAL -I rtl/include --top hg_cuckoo_harness hg_pkg.sv hg_cuckoo_pkg.sv hg_cuckoo_insert.sv hg_cuckoo_harness.sv
 prep -top hg_cuckoo_harness
 
 [files]

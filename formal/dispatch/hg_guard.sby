@@ -15,7 +15,7 @@ cover: timeout 3600
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -I rtl/include --top hg_guard_harness hg_pkg.sv hg_guard_limit.sv hg_guard_harness.sv
+read_slang --no-synthesis-define -D FORMAL -I rtl/include --top hg_guard_harness hg_pkg.sv hg_guard_limit.sv hg_guard_harness.sv
 prep -top hg_guard_harness
 
 [files]

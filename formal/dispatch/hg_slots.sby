@@ -28,7 +28,7 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL -I rtl/include --top hg_slots_harness hg_pkg.sv hg_ram_1r1w.sv hg_slot_pipeline.sv hg_slot_service.sv hg_slots_harness.sv
+read_slang --no-synthesis-define -D FORMAL -I rtl/include --top hg_slots_harness hg_pkg.sv hg_ram_1r1w.sv hg_slot_pipeline.sv hg_slot_service.sv hg_slots_harness.sv
 prep -top hg_slots_harness
 
 [files]

@@ -15,8 +15,8 @@ cover: timeout 3600
 smtbmc yices
 
 [script]
-prove: read_slang -DFORMAL -I. --top hg_reconfig_formal hg_pkg.sv hg_reconfig_pkg.sv hg_commit_ctrl.sv hg_epoch_fanout.sv hg_reconfig_formal.sv
-cover: read_slang -DFORMAL -I. -G NS_STEP=1500 --top hg_reconfig_formal hg_pkg.sv hg_reconfig_pkg.sv hg_commit_ctrl.sv hg_epoch_fanout.sv hg_reconfig_formal.sv
+prove: read_slang --no-synthesis-define -DFORMAL -I. --top hg_reconfig_formal hg_pkg.sv hg_reconfig_pkg.sv hg_commit_ctrl.sv hg_epoch_fanout.sv hg_reconfig_formal.sv
+cover: read_slang --no-synthesis-define -DFORMAL -I. -G NS_STEP=1500 --top hg_reconfig_formal hg_pkg.sv hg_reconfig_pkg.sv hg_commit_ctrl.sv hg_epoch_fanout.sv hg_reconfig_formal.sv
 prep -top hg_reconfig_formal
 
 [files]

@@ -357,7 +357,7 @@ module hg_buffer_manager
   );
 
   // cells outside the free structures and not lost, for the conservation check
-`ifdef HG_CHECKS
+`ifndef SYNTHESIS
   logic [HG_CELL_W:0] cells_out_q;
   logic [HG_CELL_W:0] cells_out_allocated;
   logic [HG_CELL_W:0] cells_out_spliced;

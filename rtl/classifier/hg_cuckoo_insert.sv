@@ -477,7 +477,7 @@ module hg_cuckoo_insert
     end
   end
 
-`ifdef HG_CHECKS
+`ifndef SYNTHESIS
   logic victim_matches;
 
   assign victim_matches = victim_q == bucket_q[victim_way_q][victim_slot_q];

@@ -19,8 +19,8 @@ module hg_ram_1r1w #(
   logic [WIDTH-1:0] mem[DEPTH];
 
   // Only the layout flow defines HG_RAM_MACROS. Elaboration checks and
-  // proofs also read this file with SYNTHESIS defined, and they keep the
-  // behavioral model because they have no macro views.
+  // proofs also read this file, and they keep the behavioral model because
+  // they have no macro views.
 `ifdef HG_RAM_MACROS
   // ASAP7 register file macros, 1R1W with a bit write mask
   localparam int unsigned MACRO_KINDS = 3;

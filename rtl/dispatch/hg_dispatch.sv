@@ -269,7 +269,7 @@ module hg_dispatch
       a_tt_launch_tagged, clk_i, rst_ni,
       !(fetch_valid_o && fetch_o.tclass == HG_TC_TT && !fetch_o.discard) || fetch_o.launch_valid)
 
-`ifdef HG_CHECKS
+`ifndef SYNTHESIS
   // a lower-class frame waits while the position is invalid
   logic head_waiting;
 

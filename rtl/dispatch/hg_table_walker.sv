@@ -631,7 +631,7 @@ module hg_table_walker
                      (entry_time_o - timebus_i.continuous_ns[31:0]) <= $signed
                      (32'(HG_DISPATCH_LEAD_NS)))
 
-`ifdef HG_CHECKS
+`ifndef SYNTHESIS
   // the held guard time of one entry moves seldom, or the guard never settles
   localparam int unsigned STEADY_CYCLES = 16;
 

@@ -50,12 +50,4 @@
     else $error("%m: %s failed", `"name`");
 `endif
 
-// checking logic, for simulation and the proofs
-`ifdef FORMAL
-`define HG_CHECKS
-`elsif SYNTHESIS
-`else
-`define HG_CHECKS
-`endif
-
 `endif
