@@ -8,9 +8,9 @@ their own. SymbiYosys proves by k-induction the guard arithmetic, the epoch
 state of the reconfiguration controller, the cuckoo move rule, the outcome of
 a frame in its slot and the guard time of every lower-class commit on one
 dispatcher. It checks the buffer's cell conservation and the resolution of an
-entry after the lower-class frames ahead of it to a bounded depth. The proofs
-run at small sizes, and their properties also run as assertions in
-simulation. All simulations run with Verilator, assertions on, from a random
+entry after the lower-class frames ahead of it to a bounded depth. Each
+proof also checks the assertions of the RTL that it reads. The proofs run at
+small sizes, and their properties also run as assertions in simulation. All simulations run with Verilator, assertions on, from a random
 initial state and fixed seeds.
 
 Top-level tests
@@ -847,12 +847,18 @@ Unit testbenches and proofs
        write is in progress.
    * - ``formal/buffer``
      - Cell and reference-count conservation at two ports and 16 cells,
-       including a pop and a splice on one list in adjacent cycles (bounded).
+       including a pop and a splice on one list in adjacent cycles (bounded,
+       depth 32). An induction would need every cell tied to exactly one
+       place (a free list in the link RAM, the prefetch FIFO, a pop in
+       flight, a chain being written, a frame of the harness or the return
+       path), and those invariants are not written.
    * - ``formal/classifier``
      - A cuckoo move never hides a present key, at 8 entries, from any
        consistent starting table (k-induction, depth 4). The harness ties
        the insertion engine's path registers and reads to the table, and
-       these invariants are proved with the properties.
+       these invariants are proved with the properties and the engine's own
+       assertions. The harness holds a request until it is taken, as the
+       engine requires.
    * - ``formal/dispatch/hg_guard.sby``
      - The guard limit alone, with free projected starts and entry times
        within 2^30 ns. A lower-class frame committed under the limit ends,
@@ -871,8 +877,11 @@ Unit testbenches and proofs
        held for more than about 2^31 ns behind a scrub discard that the
        egress port does not take reaches the 32-bit compare with a wrapped
        time, and the environment sets no bound on that wait. The task
-       ``invariants`` checks the dispatcher's own invariants with schedule
-       stops allowed (bounded, depth 20). They have no induction either,
+       ``invariants`` checks the dispatcher's own assertions with schedule
+       stops allowed and a port that takes no fetch in the cycle after one
+       it took, as the egress port does (bounded, depth 20). The lower-class
+       selector dequeues at most every other cycle only because of that
+       pause. These assertions have no induction either,
        because with the egress port always ready and sync frames at the
        heads the wire projection can run ahead of time without bound.
    * - ``formal/dispatch/hg_slot_outcome.sby``
@@ -883,7 +892,9 @@ Unit testbenches and proofs
        does not end before it is discarded (k-induction, depth 6). The
        harness ties the slot words, the request in flight and the service
        state to the watched frame, and these invariants are proved with the
-       properties.
+       properties and the assertions of both units except ``a_fetch_held``.
+       That one fails, because the slot service withdraws a TT frame that
+       the egress port has not yet taken when ``commit_ready`` falls.
    * - ``formal/dispatch/hg_slots.sby``
      - Slot pipeline and slot service with two streams, one of them idle,
        targets below 4 and the egress port always ready. A watched frame is
@@ -902,12 +913,21 @@ Unit testbenches and proofs
        pending state, a pending commit activates unless the schedule stops,
        steps are held while it is pending, an armed commit has a validated
        shadow bank and the active bank of a running schedule is never
-       writable (k-induction, depth 12).
+       writable (k-induction, depth 12), with the assertions of both units.
    * - ``dv/tb/hg_tb_guard_check.sv``, ``dv/tb/hg_tb_slot_check.sv``
      - The same properties as concurrent assertions, bound into every
        dispatcher and into the top level of every top-level test. The slot
        check keeps a reference of each port's slots and also checks every
        slot answer and every TT fetch against it.
+
+The proofs read the RTL with ``FORMAL`` defined and without ``SYNTHESIS``,
+so the checking logic that synthesis leaves out is read as well. Under
+``FORMAL`` the assertion macros of ``hg_assert.svh`` give clocked immediate
+assertions, because yosys-slang reads neither implications nor ``$stable``.
+A property with an implication uses ``HG_ASSERT_IMPLIES`` (``|->``) or
+``HG_ASSERT_NEXT`` (``|=>``), which give the same concurrent property in
+simulation, and ``$stable(x)`` is written as ``x == $past(x)``. ``HG_COVER``
+gives nothing in the proofs, whose covers are in their harnesses.
 
 Mutants
 -------

@@ -12,7 +12,8 @@
 `define HG_ASSERT_IMPLIES(name, clk, rst_n, antecedent, consequent) \
   always_ff @(posedge clk) if ((rst_n) && (antecedent)) name : assert (consequent);
 `define HG_ASSERT_NEXT(name, clk, rst_n, antecedent, consequent) \
-  always_ff @(posedge clk) if ((rst_n) && $past(rst_n) && $past(antecedent)) name : assert (consequent);
+  always_ff @(posedge clk) \
+    if ((rst_n) && $past(rst_n) && $past(antecedent)) name : assert (consequent);
 `define HG_ASSUME(name, clk, rst_n, prop) \
   always_ff @(posedge clk) if (rst_n) name : assume (prop);
 `define HG_COVER(name, clk, rst_n, prop)
