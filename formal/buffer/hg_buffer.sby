@@ -6,10 +6,17 @@ cover
 # Bounded, 32 cycles from reset. The last release of a two-destination
 # frame is first reached at step 28 and its count completes two cycles
 # later, when the frame's cells are queued to return, so the depth covers
-# a multicast frame from its first beat to the return of its cells. An
-# induction would need the free lists, cell links and reference counts tied
-# to the harness's frame table by invariants over their RAMs, which were
-# not written, and abc pdr left outputs undecided after 20 minutes.
+# a multicast frame from its first beat to the return of its cells. The
+# assertions of the buffer units are checked to the same depth.
+#
+# There is no induction. At depth 12 it fails first at a_cells_in_range,
+# from a state in which the free lists hand out a cell number beyond the
+# 16 cells. A proof would need every cell tied to exactly one place (a free
+# list in the link RAM, the prefetch FIFO, a pop in flight, a chain being
+# written, a frame of the harness or the return path), with the list
+# lengths equal to the counts over both copies of the link RAM. Those
+# invariants are not written, and abc pdr left outputs undecided after 20
+# minutes.
 bmc: mode bmc
 bmc: depth 32
 bmc: timeout 3600

@@ -7,7 +7,8 @@ cover
 # The harness keeps the table consistent apart from the old copy that a move
 # leaves behind, ties the path registers to the slots that the moves write,
 # and ties every read to the bucket it returns (the h_ invariants). They are
-# proved together with the properties. The covers reach a present key moved
+# proved together with the properties and the insertion engine's own
+# assertions. The covers reach a present key moved
 # by another insertion and then looked up (step 12) and an insertion with a
 # four-move path (step 24).
 prove: mode prove

@@ -6,8 +6,8 @@ cover
 # Unbounded, by k-induction at depth 6. The harness ties the slot words,
 # the request in flight and the state of the slot service to the watched
 # frame and the entry in service (the h_ invariants). They are proved
-# together with the three properties and the own invariants of the slot
-# service and slot pipeline.
+# together with the three properties and the assertions of the slot service
+# and slot pipeline.
 #
 # a_fetch_held of the slot service is left out of the proof, because it
 # fails. With commit_ready free, the service offers a TT frame while the

@@ -4,17 +4,21 @@ cover
 
 [options]
 # Bounded, 18 cycles from reset: slot initialization, the watched enqueue,
-# and an entry that discards it as late and completes (step 16).
+# and an entry that discards it as late and completes (step 16). The
+# assertions of the slot pipeline and the slot service are checked to the
+# same depth.
 #
 # No induction is possible, because the harness knows the watched frame only
 # by its handle, and the handles repeat after 8,192 enqueues. With the slot
 # full, refused enqueues can carry the count round until the newer frame's
 # handle comes up again. Once the older frame has left, the watched frame is
 # admitted behind the remaining one with the same handle, and the fetch of
-# that frame is taken for the watched one. hg_slot_outcome.sby marks the watched frame with
-# the sync flag instead and proves the same two properties by k-induction,
-# with both streams in use and the egress port, the projection and the
-# counters free.
+# that frame is taken for the watched one. With enqueues stopped before
+# the handle count wraps, abc pdr left the properties undecided after 15
+# minutes, and strengthening invariants would repeat those of
+# hg_slot_outcome.sby. That harness marks the watched frame with the sync
+# flag instead and proves the same two properties by k-induction, with both
+# streams in use and the egress port, the projection and the counters free.
 bmc: mode bmc
 bmc: depth 18
 bmc: timeout 3600

@@ -3,7 +3,7 @@ prove
 cover
 
 [options]
-# unbounded: k-induction over 12 steps
+# unbounded: k-induction over 12 steps, with the assertions of both units
 prove: mode prove
 prove: depth 12
 cover: mode cover
