@@ -10,8 +10,9 @@ a frame in its slot and the guard time of every lower-class commit on one
 dispatcher. It checks the buffer's cell conservation and the resolution of an
 entry after the lower-class frames ahead of it to a bounded depth. Each
 proof also checks the assertions of the RTL that it reads. The proofs run at
-small sizes, and their properties also run as assertions in simulation. All simulations run with Verilator, assertions on, from a random
-initial state and fixed seeds.
+small sizes, and their properties also run as assertions in simulation. All
+simulations run with Verilator, assertions on, from a random initial state
+and fixed seeds.
 
 Top-level tests
 ---------------
@@ -901,7 +902,7 @@ Unit testbenches and proofs
        sent only by an entry of its own cycle, discarded only as ``TT_LATE``
        for an entry of a later cycle or as ``SCRUBBED``, and an entry of a
        later cycle does not end while the frame is still in its slot
-       (bounded, depth 18). The harness knows the frame by its handle, which
+       (bounded, depth 18, with the assertions of both units). The harness knows the frame by its handle, which
        repeats after 8,192 enqueues, so the check cannot be made unbounded
        here. ``hg_slot_outcome.sby`` proves the same properties.
    * - ``formal/reconfig/hg_reconfig.sby``
