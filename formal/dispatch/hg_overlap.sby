@@ -32,16 +32,17 @@ cover
 # does not give.
 #
 # The invariants task checks the dispatcher's own properties, the
-# invariants and the concurrent ones, with a port that takes no fetch in the
-# cycle after one it took, as the egress port does (see SPACED_FETCH in the
-# harness). The lower-class selector dequeues at most every other cycle only
-# because of that pause. The task stays bounded too. An induction at depth 10 fails at
-# a_start_ahead from a state in which the projected end of the wire lies
-# about 2^31 ns ahead of time. With the egress port always ready and a sync
-# frame at every head, each launch-tagged commit lets the cap of the
-# projection follow its own start, so the projection can gain the wire time
-# less the commit spacing at every commit, and nothing in the harness bounds
-# that gain.
+# invariants and the concurrent ones, with a port that takes no fetch in
+# the cycle after one it took, as the egress port does (see SPACED_FETCH in
+# the harness). The lower-class selector dequeues at most every other cycle
+# only because of that pause. The task stays bounded too. With a sync frame
+# at every head and the egress port taking every fetch it may, each
+# launch-tagged commit lets the cap of the projection follow its own start,
+# so the projection can gain the wire time less the commit spacing at every
+# commit, and nothing in the harness bounds that gain. Without the pause, an
+# induction at depth 10 fails at a_start_ahead from a state in which the
+# projected end of the wire lies about 2^31 ns ahead of time. With it, the
+# induction fails first at a_deficit_bound.
 prove: mode prove
 prove: depth 10
 prove: timeout 3600
