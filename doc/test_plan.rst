@@ -882,9 +882,9 @@ Unit testbenches and proofs
        stops allowed and a port that takes no fetch in the cycle after one
        it took, as the egress port does (bounded, depth 20). The lower-class
        selector dequeues at most every other cycle only because of that
-       pause. These assertions have no induction either,
-       because with the egress port always ready and sync frames at the
-       heads the wire projection can run ahead of time without bound.
+       pause. These assertions have no induction either, because with sync
+       frames at the heads and the egress port taking every fetch it may,
+       the wire projection can run ahead of time without bound.
    * - ``formal/dispatch/hg_slot_outcome.sby``
      - Slot pipeline and slot service with two streams, and the egress port,
        projection and counters free. A watched frame leaves its slot only as
