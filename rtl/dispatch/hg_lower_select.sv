@@ -269,10 +269,9 @@ module hg_lower_select
   `HG_INVARIANT(a_commit_guarded, clk_i, rst_ni, !commit || (commit_ready_i && $signed
                 ({2'b00, pick.length}) <= limit_i))
   `HG_INVARIANT(a_drop_over_gap, clk_i, rst_ni, !drop_taken || (gap_enable_i && over[drop_queue]))
-  `HG_ASSERT(a_no_pop_before_update, clk_i, rst_ni, deq_valid_o |=> !deq_valid_o)
-  `HG_ASSERT(a_pop_shown, clk_i, rst_ni, deq_valid_o |=> !qhead_i[$past(deq_queue_o)
-                                         ].valid || qhead_i[$past(deq_queue_o)].handle != $past
-                                         (offer_o.handle))
+  `HG_ASSERT_NEXT(a_no_pop_before_update, clk_i, rst_ni, deq_valid_o, !deq_valid_o)
+  `HG_ASSERT_NEXT(a_pop_shown, clk_i, rst_ni, deq_valid_o, !qhead_i[$past(deq_queue_o)
+                  ].valid || qhead_i[$past(deq_queue_o)].handle != $past(offer_o.handle))
 
   for (genvar q = 0; q < HG_QUEUES; q++) begin : g_head_check
     `HG_INVARIANT(a_head_current, clk_i, rst_ni, !head_q[q].valid || head_q[q] == qhead_i[q])
