@@ -668,3 +668,22 @@ and medium for a missed budget or target.
        ``make synth-unit UNIT=hg_buffer_manager``: +125.3 ps of setup slack
        at the slow corner, at the return split, with +1,123 ps at the
        admission result.
+   * - R7-14
+     - The BE bucket of the bank that was not active refilled at its own
+       rate, so a commit or a change of ``ACTIVE_BANK`` could hand a port
+       that had used up its bucket a full one, up to the other bank's burst.
+       The specification did not say whether the bucket of the other bank
+       refills, nor what a ``BE_BURST`` or ``BE_RATE`` write does to a bucket
+       that is partly used.
+     - medium
+     - The rate limiter registers the active bank and gives the buckets of
+       the other bank a rate of 0 at its configuration register, so they
+       keep their level and are still cut to a lowered burst. The gate sits
+       in the operand inversion of the threshold subtraction, so the bucket
+       update and the query paths are unchanged. The specification states
+       both rules (Admission).
+     - Top-level test ``be_bucket_rules`` (an emptied bucket left 100 us in
+       the other bank, a burst lowered in the active and in the other bank,
+       a burst raised and the rate changed on a part-used bucket),
+       ``policing_edges``, ``admission_limits``, ``be_rate`` and the policer
+       unit testbench in both configurations.

@@ -463,6 +463,19 @@ bytes from the bucket, even if a later check drops it. Each bank of the
 configuration has its own bucket per port, and a frame uses the bucket of its
 epoch.
 
+A bucket refills by ``rate`` in every core cycle in which its bank is the
+active bank, and never beyond ``burst``. The bucket of the other bank keeps
+its level, including the fraction of a byte, so a commit or a change of
+``ACTIVE_BANK`` neither fills nor empties a bucket. The new active bank
+continues from the level that its bucket held, and frames admitted with the
+retired bank after an activation still take their bytes from its bucket.
+
+A write of ``BE_BURST`` that lowers the burst below the level cuts the level
+to the new burst at once, in either bank. A higher burst, and a write of
+``BE_RATE`` that leaves the limit enabled, keep the level, and refilling goes
+on at the new values. Because a disabled limit keeps its bucket full, a limit
+that is enabled again starts from a full bucket.
+
 Buffer
 ------
 

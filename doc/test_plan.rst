@@ -218,6 +218,17 @@ own checks.
        in the same cycles.
    * - ``be_rate``
      - BE token buckets.
+   * - ``be_bucket_rules``
+     - The BE buckets of port 2 in both banks, 0.1 byte per core cycle up to
+       4,000 bytes, with the schedule stopped. Bank 1 is emptied, left for
+       100 us while bank 0 is active and must then refuse a 1,500-byte frame,
+       and it forwards one after 30 us of its own refill. A lower burst of
+       1,500 bytes cuts the full bucket of bank 0 at once, so the second of
+       two 1,000-byte frames is refused. A higher burst, a rate of 0 held for
+       50 us and then a rate of one byte per cycle keep the level, and a
+       burst of 300 bytes written to bank 1 while bank 0 is active cuts that
+       bucket too. Every frame's verdict must be the planned one, with no
+       margin left to the model.
    * - ``mac_errors``
      - Each receive error alone on each port.
    * - ``tx_underrun``
@@ -993,7 +1004,7 @@ Unit testbenches and proofs
    * - ``dv/unit/policer``
      - Every drop reason in order, RC streams on several ports in the same
        and consecutive cycles, a stream silent for 3 s, time steps between
-       frames, BE buckets.
+       frames, BE buckets with no refill while their bank is not active.
    * - ``dv/unit/dispatch``
      - One port's dispatcher with its slot pipeline and the scrubber, against
        a model of the tables, the slots, the queues and the wire, at 16 and

@@ -150,13 +150,18 @@ class hg_api;
   endtask
 
   task set_be_rate(int bank, int port, bit enable, int unsigned rate, int unsigned burst);
+    set_be_burst(bank, port, burst);
+    set_be_refill(bank, port, enable, rate);
+  endtask
+
+  task set_be_burst(int bank, int port, int unsigned burst);
     bus.write(reg_be_burst(bank, port), burst);
+    model.write_be_burst(bank, port, burst, model.ns_at($realtime));
+  endtask
+
+  task set_be_refill(int bank, int port, bit enable, int unsigned rate);
     bus.write(reg_be_rate(bank, port), {enable, 7'h0, rate[23:0]});
-    model.be_burst[bank][port] = burst;
-    model.be_rate[bank][port] = rate;
-    model.be_enable[bank][port] = enable;
-    model.bucket[bank][port] = real'(burst);
-    model.bucket_ns[bank][port] = model.ns_at($realtime);
+    model.write_be_rate(bank, port, enable, rate, model.ns_at($realtime));
   endtask
 
   task set_share(int port, int class_code, int unsigned reserved, int unsigned threshold);

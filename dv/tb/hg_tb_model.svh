@@ -295,17 +295,46 @@ class hg_model;
     return egress * 256 + ingress * 16 + queue;
   endfunction
 
-  // The bucket of the bank that is not active is taken to refill at its own
-  // rate as well, which the specification leaves open.
+  // Only the bucket of the active bank refills. The bank is taken at the end
+  // of the interval, so a test that changes banks with a refilling bucket
+  // calls select_bank, and commits are followed only for buckets that do
+  // not refill.
+  function int active_at(real now_ns);
+    return tt != null ? tt.bank_at(now_ns) : active_bank;
+  endfunction
+
   function void refill(int bank, int port, real now_ns);
     if (!be_enable[bank][port]) bucket[bank][port] = real'(be_burst[bank][port]);
-    else begin
+    if (now_ns <= bucket_ns[bank][port]) return;
+    if (be_enable[bank][port] && active_at(now_ns) == bank) begin
       bucket[bank][port] += (now_ns - bucket_ns[bank][port]) / ns_per_cycle
           * real'(be_rate[bank][port]) / 65536.0;
       if (bucket[bank][port] > real'(be_burst[bank][port]))
         bucket[bank][port] = real'(be_burst[bank][port]);
     end
     bucket_ns[bank][port] = now_ns;
+  endfunction
+
+  // ACTIVE_BANK written while the schedule is stopped
+  function void select_bank(int bank, real now_ns);
+    foreach (bucket[b, p]) refill(b, p, now_ns);
+    active_bank = bank;
+  endfunction
+
+  // a new burst cuts the level, a disabled bucket is full
+  function void write_be_burst(int bank, int port, int unsigned burst, real now_ns);
+    refill(bank, port, now_ns);
+    be_burst[bank][port] = burst;
+    if (!be_enable[bank][port] || bucket[bank][port] > real'(burst))
+      bucket[bank][port] = real'(burst);
+  endfunction
+
+  // a new rate keeps the level
+  function void write_be_rate(int bank, int port, bit enable, int unsigned rate, real now_ns);
+    refill(bank, port, now_ns);
+    be_rate[bank][port] = rate;
+    be_enable[bank][port] = enable;
+    if (!enable) bucket[bank][port] = real'(be_burst[bank][port]);
   endfunction
 
   // the host port pads, xgmii frames carry their receive status

@@ -1019,6 +1019,87 @@ class hg_tests;
     if (env.model.count_final(ReasonBeRate) == 0) tb_error("the rate limit refused nothing");
   endtask
 
+  // frames back to back into port 2, each with its planned verdict
+  int planned[$];
+
+  task send_planned(int lengths[$], int reasons[$]);
+    foreach (lengths[i]) begin
+      send(2, env.make_frame(stream_mac(361), 2, lengths[i]));
+      planned.push_back(reasons[i]);
+    end
+    env.drain(100000000.0);
+  endtask
+
+  task select_bank(int bank);
+    env.bus.write(RegControl, 32'(bank << 1));
+    env.model.select_bank(bank, env.model.ns_at($realtime));
+  endtask
+
+  // Both buckets of port 2 refill about 0.1 byte per core cycle (57.5 bytes
+  // per us) up to 4,000 bytes, with the schedule stopped so that ACTIVE_BANK
+  // selects the bank.
+  task run_be_bucket_rules();
+    hg_stream_rec_t record;
+    int index = 0;
+    int code;
+    env.api.add_stream(stream_mac(361), 12'd1, 361, 0, 9'h020);
+    record = env.model.streams[0][361];
+    env.api.write_stream(1, 361, record, code);
+    env.api.set_be_rate(0, 2, 1'b1, 6554, 4000);
+    env.api.set_be_rate(1, 2, 1'b1, 6554, 4000);
+
+    // bank 1 emptied, then idle for 100 us while bank 0 is active
+    select_bank(1);
+    send_planned('{1000, 1000, 1000, 1000, 1000},
+                 '{ReasonForwarded, ReasonForwarded, ReasonForwarded, ReasonForwarded, ReasonBeRate});
+    select_bank(0);
+    #(100000000.0);
+    select_bank(1);
+    send_planned('{1500}, '{ReasonBeRate});
+    #(30000000.0);
+    send_planned('{1500}, '{ReasonForwarded});
+
+    // bank 0 kept its full bucket, which a lower burst cuts at once
+    select_bank(0);
+    env.api.set_be_burst(0, 2, 1500);
+    send_planned('{1000, 1000}, '{ReasonForwarded, ReasonBeRate});
+
+    // a higher burst or a new rate keeps the level
+    env.api.set_be_burst(0, 2, 4000);
+    send_planned('{2000}, '{ReasonBeRate});
+    env.api.set_be_refill(0, 2, 1'b1, 0);
+    #(50000000.0);
+    send_planned('{2000}, '{ReasonBeRate});
+    env.api.set_be_refill(0, 2, 1'b1, 65536);
+    #(10000000.0);
+    send_planned('{3500}, '{ReasonForwarded});
+
+    // a lower burst cuts the bucket of the bank that is not active as well
+    env.api.set_be_burst(1, 2, 300);
+    select_bank(1);
+    send_planned('{600, 270}, '{ReasonBeRate, ReasonForwarded});
+
+    finish_and_check('{361});
+    foreach (env.model.expects[i]) begin
+      hg_expect outcome = env.model.expects[i];
+      if (outcome.ingress != 2) continue;
+      if (index >= planned.size()) begin
+        tb_error($sformatf("%s was not planned", outcome.frame.describe()));
+      end else if (outcome.allowed != 16'(1 << planned[index])
+                   || outcome.final_reason != planned[index]) begin
+        tb_error($sformatf("%s: reason %0d (allowed 0x%04x), planned %0d",
+                           outcome.frame.describe(), outcome.final_reason, outcome.allowed,
+                           planned[index]));
+      end
+      index++;
+    end
+    if (index != planned.size())
+      tb_error($sformatf("%0d of %0d planned frames seen", index, planned.size()));
+    results = $sformatf("%0d frames, %0d forwarded, %0d refused by the BE buckets", index,
+                        env.model.count_final(ReasonForwarded),
+                        env.model.count_final(ReasonBeRate));
+  endtask
+
   task run_timestamps();
     real lowest = 1.0e9;
     real highest = -1.0e9;
@@ -2164,6 +2245,7 @@ class hg_test_runner;
       "stream_update": tests.run_stream_update();
       "rc_policing": tests.run_rc_policing();
       "be_rate": tests.run_be_rate();
+      "be_bucket_rules": tests.run_be_bucket_rules();
       "timestamps": tests.run_timestamps();
       "line_rate_64": tests.run_line_rate(60);
       "line_rate_69": tests.run_line_rate(65);

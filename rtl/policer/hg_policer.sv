@@ -15,6 +15,7 @@ module hg_policer
     input hg_timebus_t                      timebus_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input hg_rate_cfg_t [1:0][HG_PORTS-1:0] be_rate_i,
+    input logic                             active_bank_i,
 
     input  logic        [HG_PORTS-1:0] eof_valid_i,
     output logic        [HG_PORTS-1:0] eof_ready_o,
@@ -212,6 +213,7 @@ module hg_policer
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .rate_i         (be_rate_i),
+      .active_bank_i  (active_bank_i),
       .query_port_i   (s2_q.port),
       .query_bank_i   (s2_q.epoch),
       .query_length_i (s2_q.length),

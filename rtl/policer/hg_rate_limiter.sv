@@ -8,6 +8,7 @@ module hg_rate_limiter
     /* verilator lint_on SYNCASYNCNET */
 
     input hg_rate_cfg_t [1:0][HG_PORTS-1:0] rate_i,
+    input logic                             active_bank_i,
 
     input  hg_port_t query_port_i,
     input  logic     query_bank_i,
@@ -51,6 +52,17 @@ module hg_rate_limiter
     debit_length_q <= debit_length_i;
   end
 
+  // only the buckets of the active bank refill
+  logic active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= active_bank_i;
+    end
+  end
+
   // buckets, one per bank and ingress port
   logic   [1:0][HG_PORTS-1:0] enabled;
   level_t [1:0][HG_PORTS-1:0] level_q;
@@ -59,6 +71,7 @@ module hg_rate_limiter
     for (genvar port = 0; port < HG_PORTS; port++) begin : g_port
       localparam logic BANK = (bank == 1);
 
+      hg_rate_cfg_t                  rate_in;
       hg_rate_cfg_t                  rate_q;
       logic         [FRACTION_W-1:0] fraction_q;
       wide_t                         threshold_q;
@@ -74,6 +87,16 @@ module hg_rate_limiter
       wide_t                         level_d;
       logic         [FRACTION_W-1:0] fraction_d;
 
+      // A bucket whose bank is not active sees a rate of 0, so it keeps its
+      // level and fraction and is still cut to a lowered burst. The gate is
+      // folded into the operand inversion of the threshold subtraction.
+      always_comb begin
+        rate_in = rate_i[bank][port];
+        if (active_q != BANK) begin
+          rate_in.rate = '0;
+        end
+      end
+
       // The configuration is registered together with the thresholds derived
       // from it, so the bucket never sees one without the other. Reset leaves
       // a full bucket of the largest size, which the first configured cycle
@@ -84,11 +107,10 @@ module hg_rate_limiter
           threshold_q       <= wide_t'(level_t'('1));
           threshold_carry_q <= wide_t'(level_t'('1)) - wide_t'(1);
         end else begin
-          rate_q <= rate_i[bank][port];
-          threshold_q <= wide_t'(rate_i[bank][port].burst)
-                       - wide_t'(rate_i[bank][port].rate[RATE_W-1:FRACTION_W]);
-          threshold_carry_q <= wide_t'(rate_i[bank][port].burst)
-                             - wide_t'(rate_i[bank][port].rate[RATE_W-1:FRACTION_W]) - wide_t'(1);
+          rate_q <= rate_in;
+          threshold_q <= wide_t'(rate_in.burst) - wide_t'(rate_in.rate[RATE_W-1:FRACTION_W]);
+          threshold_carry_q <= wide_t'(rate_in.burst)
+                             - wide_t'(rate_in.rate[RATE_W-1:FRACTION_W]) - wide_t'(1);
         end
       end
 

@@ -112,6 +112,7 @@ module hg_top
 
   // schedule epochs and dispatch tables from the reconfiguration controller
   hg_epoch_t [HG_PORTS-1:0]                       epoch;
+  logic                                           active_bank;
   hg_table_info_t [1:0][HG_MAC_PORTS-1:0]         table_info;
   logic [HG_MAC_PORTS-1:0]                        entry_req_valid;
   logic [HG_MAC_PORTS-1:0]                        entry_req_ready;
@@ -397,6 +398,7 @@ module hg_top
     .init_done_o          (policer_done),
     .timebus_i            (timebus),
     .be_rate_i            (cfg.be_rate),
+    .active_bank_i        (active_bank),
     .eof_valid_i          (eof_valid),
     .eof_ready_o          (eof_ready),
     .eof_i                (eof),
@@ -713,7 +715,6 @@ module hg_top
   logic        control_valid;
   logic        control_active_bank;
   logic        control_started;
-  logic        active_bank;
   logic        schedule_started;
   logic [1:0]  bank_writable;
   logic [1:0]  bank_written;

@@ -15,6 +15,7 @@ module hg_policer_tb;
   logic                                              init_done;
   hg_timebus_t                                       timebus;
   hg_rate_cfg_t     [             1:0][HG_PORTS-1:0] be_rate;
+  logic                                              active_bank;
   logic             [    HG_PORTS-1:0]               eof_valid;
   logic             [    HG_PORTS-1:0]               eof_ready;
   hg_eof_rec_t      [    HG_PORTS-1:0]               eof;
@@ -45,6 +46,7 @@ module hg_policer_tb;
       .init_done_o         (init_done),
       .timebus_i           (timebus),
       .be_rate_i           (be_rate),
+      .active_bank_i       (active_bank),
       .eof_valid_i         (eof_valid),
       .eof_ready_o         (eof_ready),
       .eof_i               (eof),

@@ -107,6 +107,8 @@ int                              rc_last_port         [      ];
 longint                          be_low               [       2]     [HG_PORTS];
 longint                          be_high              [       2]     [HG_PORTS];
 longint                          be_debits            [       2]     [HG_PORTS];
+// active bank of the last three cycles, the newest first
+logic                            active_history       [       3];
 
 // The model is a class of static functions so that Verilator compiles each
 // function once instead of inlining it into the monitor.
@@ -134,6 +136,7 @@ class model;
         be_debits[bank][port] = 0;
       end
     end
+    foreach (active_history[age]) active_history[age] = active_bank;
   endfunction
 
   static function longint max_ns(longint a, longint b);
@@ -150,15 +153,25 @@ class model;
     return total;
   endfunction
 
-  // refill
+  // The limiter registers the active bank before its configuration stage, so
+  // for two cycles after a change either bank may be the one that refills.
   static function void be_refill();
+    active_history[2] = active_history[1];
+    active_history[1] = active_history[0];
+    active_history[0] = active_bank;
     for (int bank = 0; bank < 2; bank++) begin
+      bit refill_low = 1'b1;
+      bit refill_high = 1'b0;
+      foreach (active_history[age]) begin
+        refill_low  = refill_low && (active_history[age] == 1'(bank));
+        refill_high = refill_high || (active_history[age] == 1'(bank));
+      end
       for (int port = 0; port < HG_PORTS; port++) begin
         longint cap = longint'(be_rate[bank][port].burst) * FRACTION_ONE;
         longint rate = longint'(be_rate[bank][port].rate);
         if (be_rate[bank][port].enable) begin
-          be_low[bank][port]  = min_ns(be_low[bank][port] + rate, cap);
-          be_high[bank][port] = min_ns(be_high[bank][port] + rate, cap);
+          be_low[bank][port]  = min_ns(be_low[bank][port] + (refill_low ? rate : 0), cap);
+          be_high[bank][port] = min_ns(be_high[bank][port] + (refill_high ? rate : 0), cap);
         end else begin
           be_low[bank][port]  = cap;
           be_high[bank][port] = cap;

@@ -561,17 +561,25 @@ class bench;
     expect_send(be_frame(2, 0, 1000), HG_IN_FORWARDED);
     drain();
 
-    // 1.5 bytes a cycle up to 3000 bytes
+    // 1.5 bytes a cycle up to 3000 bytes while bank 1 is active, and no
+    // refill while bank 0 is
+    active_bank = 1'b1;
     expect_send(be_frame(5, 1, 3000), HG_IN_FORWARDED);
     drain();
     wait_cycles(400);
     expect_send(be_frame(5, 1, 560), HG_IN_FORWARDED);
     expect_send(be_frame(5, 1, 100), HG_IN_BE_RATE);
     drain();
+    active_bank = 1'b0;
+    wait_cycles(2100);
+    expect_send(be_frame(5, 1, 1000), HG_IN_BE_RATE);
+    drain();
+    active_bank = 1'b1;
     wait_cycles(2100);
     expect_send(be_frame(5, 1, 3000), HG_IN_FORWARDED);
     expect_send(be_frame(5, 1, 60), HG_IN_BE_RATE);
     drain();
+    active_bank = 1'b0;
 
     // 1/256 byte a cycle gives 60 bytes after 15,360 cycles. The two rounds
     // lie 100 cycles apart in the 256-cycle refill pattern, so a fraction
@@ -591,7 +599,7 @@ class bench;
     gap_percent = 20;
     require(ambiguous == ambiguous_start, $sformatf(
             "%0d ambiguous BE verdicts", ambiguous - ambiguous_start));
-    end_check("burst, refill 1.5 and 1/256 byte a cycle, banks, disabled");
+    end_check("burst, refill 1.5 and 1/256 byte a cycle, banks, inactive bank, disabled");
   endtask
 
   // frames refused a buffer cell give their chains back, with the free
@@ -824,6 +832,7 @@ initial begin
     end
   end
   be_rate[1][7] = '{enable: 1'b1, rate: '0, burst: 24'd1500};
+  active_bank = 1'b0;
 
   bench::check_init();
   bench::check_reasons();
