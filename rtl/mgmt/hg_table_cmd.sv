@@ -37,12 +37,11 @@ module hg_table_cmd
 
   cmd_state_e       state_q;
   hg_table_req_t    request_q;
-  logic             done_q;
-  logic             refused_q;
   hg_table_status_e status_q;
   hg_stream_t       stream_q;
   hg_stream_rec_t   result_q;
   logic             locked;
+  logic             refused;
   logic             responded;
 
   assign responded = table_rsp_valid_i && (state_q == CMD_RESPONSE
@@ -50,6 +49,7 @@ module hg_table_cmd
 
   // a bank that is not writable only takes reads
   assign locked = (command_i.op == HG_TBL_STREAM_WRITE) && !bank_writable_i[command_i.bank];
+  assign refused = start_i && locked;
 
   // a stream write is reported when it starts and again when it completes,
   // because a validation or a commit can begin while it runs
@@ -75,21 +75,15 @@ module hg_table_cmd
     if (!rst_ni) begin
       state_q   <= CMD_IDLE;
       request_q <= '0;
-      done_q    <= 1'b0;
-      refused_q <= 1'b0;
       status_q  <= HG_TBL_OK;
       stream_q  <= '0;
       result_q  <= '0;
     end else begin
-      done_q    <= 1'b0;
-      refused_q <= 1'b0;
       unique case (state_q)
         CMD_IDLE: begin
-          if (start_i && locked) begin
-            status_q  <= HG_TBL_LOCKED;
-            stream_q  <= command_i.stream;
-            done_q    <= 1'b1;
-            refused_q <= 1'b1;
+          if (refused) begin
+            status_q <= HG_TBL_LOCKED;
+            stream_q <= command_i.stream;
           end else if (start_i) begin
             request_q <= command_i;
             state_q   <= CMD_REQUEST;
@@ -108,7 +102,6 @@ module hg_table_cmd
       if (responded) begin
         status_q <= table_rsp_i.status;
         stream_q <= table_rsp_i.stream;
-        done_q   <= 1'b1;
         state_q  <= CMD_IDLE;
         if (request_q.op == HG_TBL_STREAM_READ && table_rsp_i.status == HG_TBL_OK) begin
           result_q <= table_rsp_i.rec;
@@ -117,9 +110,11 @@ module hg_table_cmd
     end
   end
 
+  // done and refused are taken from the completion itself, so the interrupt
+  // status reads set from the same cycle as the new status and busy low
   assign busy_o            = (state_q != CMD_IDLE);
-  assign done_o            = done_q;
-  assign refused_o         = refused_q;
+  assign done_o            = responded || refused;
+  assign refused_o         = refused;
   assign status_o          = status_q;
   assign stream_o          = stream_q;
   assign result_o          = result_q;
@@ -131,6 +126,7 @@ module hg_table_cmd
   `HG_INVARIANT(a_table_writing_busy, clk_i, rst_ni, bank_writing_o == '0 || busy_o)
   `HG_INVARIANT(a_table_start_idle, clk_i, rst_ni, !start_i || state_q == CMD_IDLE)
   `HG_INVARIANT(a_table_rsp_expected, clk_i, rst_ni, !table_rsp_valid_i || responded)
+  `HG_ASSERT_NEXT(a_table_done_idle, clk_i, rst_ni, done_o, !busy_o)
   `HG_ASSERT(a_table_req_held, clk_i, rst_ni,
              table_req_valid_o && !table_req_ready_i |=> table_req_valid_o && $stable(table_req_o))
 
