@@ -687,3 +687,27 @@ and medium for a missed budget or target.
        a burst raised and the rate changed on a part-used bucket),
        ``policing_edges``, ``admission_limits``, ``be_rate`` and the policer
        unit testbench in both configurations.
+   * - R7-15
+     - ``IRQ_STATUS.TBL_DONE`` of a ``STREAM_WRITE`` performed in cycle s read
+       set from s + 5, one cycle after the command completed in s + 3 and
+       ``TBL_STATUS.BUSY`` read 0, because the table command block registered
+       its done pulse before the interrupt status registered it again.
+       ``TBL_DONE`` and ``WRITE_REFUSED`` of a ``STREAM_WRITE`` refused as
+       ``LOCKED`` were likewise set one cycle after its status code, and one
+       cycle later than the refusal of a ``BE_RATE`` write.
+     - medium
+     - The table command block drives done from the response that completes
+       the command, and done and refused from the lock check at the start,
+       without a register. The interrupt status is then set in the cycle in
+       which ``TBL_STATUS`` takes the new code and ``BUSY`` falls. The added
+       logic is one gate on a response flag that comes from a flop of the
+       insertion unit and on the start decode that already sets the code.
+       Assertion ``a_table_done_idle`` checks that busy is low after done.
+     - Top-level tests ``irq_ecc_logs`` (its ``TBL_DONE`` part, read set from
+       s + 4, and the six clear races), ``register_access``, ``registers``,
+       ``counter_snapshot`` and ``stream_update``, and the reconfiguration
+       unit testbench (``bank_write`` counts one refusal per locked write,
+       but no test checks the cycle of the bits of a ``LOCKED`` write).
+       ``make synth-unit UNIT=hg_mgmt``: setup +475.8 ps at the slow corner
+       and hold +11.3 ps at the fast corner after pre-placement buffering,
+       with +891.8 ps on the worst path into ``TBL_DONE``.
