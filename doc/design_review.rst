@@ -687,3 +687,33 @@ and medium for a missed budget or target.
        a burst raised and the rate changed on a part-used bucket),
        ``policing_edges``, ``admission_limits``, ``be_rate`` and the policer
        unit testbench in both configurations.
+   * - R7-15
+     - In state ``SERVE_SEND`` the slot service offered its TT frame only
+       while ``commit_ready_i`` was high, so an offer that the egress port
+       had not yet taken was withdrawn when that input fell. The slot outcome
+       proof, with ``commit_ready_i`` free, found the withdrawal at step 9
+       from reset, and ``a_fetch_held`` had been left out of it. In the
+       dispatcher the input is the projection's resolve ready, which falls
+       only at a commit, and lower classes cannot commit while
+       ``fetch_hold_o`` is asserted, so no run or proof had shown the
+       withdrawal there. The egress port samples a fetch only in the cycle it
+       accepts one. A withdrawn frame would therefore have been taken later
+       with the same launch time, never lost or sent twice, but it could have
+       left late.
+     - medium
+     - A registered flag keeps the offer asserted from the first cycle in
+       which it is made until the egress port takes it. The frame, launch
+       time and outcome fields come from registers that change only while
+       the service waits for a slot answer, so the offer also stays
+       unchanged. The resolve still enters the projection when the frame is
+       taken, and ``a_settled`` of the projection fires if a resolve ever
+       arrives before the projection has settled.
+     - ``make formal-outcome-prove`` with ``a_fetch_held`` (k-induction,
+       depth 6, which fails at ``a_fetch_held`` on the former RTL),
+       ``formal-outcome-cover``, ``formal-overlap-prove``,
+       ``formal-overlap-bmc`` and ``formal-overlap-invariants`` (the
+       dispatcher's assertions with ``a_fetch_held`` and ``a_settled``,
+       bounded, depth 20). Top-level tests ``tt_guard``, ``tt_accuracy``,
+       ``step_guard``, ``sync_late_launch``, ``tt_late_full_empty`` and
+       ``forwarding``, and the dispatch unit testbench in both
+       configurations.

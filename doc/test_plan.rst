@@ -1076,9 +1076,9 @@ Unit testbenches and proofs
        does not end before it is discarded (k-induction, depth 6). The
        harness ties the slot words, the request in flight and the service
        state to the watched frame, and these invariants are proved with the
-       properties and the assertions of both units except ``a_fetch_held``.
-       That one fails, because the slot service withdraws a TT frame that
-       the egress port has not yet taken when ``commit_ready`` falls.
+       properties and the assertions of both units. ``commit_ready`` is
+       free, so ``a_fetch_held`` shows that an offered fetch stays offered
+       and unchanged until it is taken, whatever the projection does.
    * - ``formal/dispatch/hg_slots.sby``
      - Slot pipeline and slot service with two streams, one of them idle,
        targets below 4 and the egress port always ready. A watched frame is

@@ -8,12 +8,6 @@ cover
 # frame and the entry in service (the h_ invariants). They are proved
 # together with the three properties and the assertions of the slot service
 # and slot pipeline.
-#
-# a_fetch_held of the slot service is left out of the proof, because it
-# fails. With commit_ready free, the service offers a TT frame while the
-# projection is ready and withdraws it when commit_ready falls before the
-# egress port has taken it (step 9 from reset). In the dispatcher a time
-# step clears commit_ready through the projection in the same way.
 prove: mode prove
 prove: depth 6
 prove: timeout 3600
@@ -29,7 +23,6 @@ cover: smtbmc yices
 read_slang --no-synthesis-define -D FORMAL -I rtl/include --top hg_slot_outcome_harness hg_pkg.sv hg_ram_1r1w.sv hg_slot_pipeline.sv hg_slot_service.sv hg_slot_outcome_harness.sv
 prep -top hg_slot_outcome_harness
 memory_map
-prove: chformal -assert -remove n:u_service.a_fetch_held
 cover: chformal -assert -remove n:u_service.* n:u_slots.*
 
 [files]

@@ -74,6 +74,7 @@ module hg_slot_service
   hg_slot_rsp_t         frame_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                 event_valid_q;
+  logic                 offered_q;
   logic                 accept_entry;
   logic                 accept_scrub;
   logic                 fetch_taken;
@@ -143,9 +144,11 @@ module hg_slot_service
       state_q       <= SERVE_IDLE;
       takes_q       <= '0;
       event_valid_q <= 1'b0;
+      offered_q     <= 1'b0;
     end else begin
-      state_q <= state_d;
-      takes_q <= takes_d;
+      state_q   <= state_d;
+      takes_q   <= takes_d;
+      offered_q <= fetch_valid_o && !fetch_ready_i;
       if (state_q == SERVE_EMPTY && state_d == SERVE_IDLE) begin
         event_valid_q <= 1'b1;
       end else if (event_ready_i) begin
@@ -177,7 +180,10 @@ module hg_slot_service
           cycle: target_q
       };
 
-  // the TT frame waits for a settled wire projection, discards do not
+  // The TT frame waits for a settled wire projection, discards do not. An
+  // offer stays up until taken even if commit_ready_i falls, as the egress
+  // port may take it in any later cycle. In the dispatcher it does not fall
+  // here, because fetch_hold_o keeps lower classes from committing.
   always_comb begin
     fetch_valid_o = 1'b0;
     fetch_o = '{
@@ -192,7 +198,7 @@ module hg_slot_service
     };
     unique case (state_q)
       SERVE_SEND: begin
-        fetch_valid_o        = commit_ready_i;
+        fetch_valid_o        = commit_ready_i || offered_q;
         fetch_o.discard      = 1'b0;
         fetch_o.discard_kind = HG_EG_SENT;
         fetch_o.launch_valid = 1'b1;
