@@ -182,7 +182,10 @@ another frame. Any other control character inside a frame, the error character
 included, marks the frame ``CODE`` and the frame runs on to its terminate. The
 receiver takes the last four bytes before the end of every frame as its FCS,
 so the stored and counted length of a frame that was cut or ended early is the
-number of bytes received less four.
+number of bytes received less four. A frame that ends four bytes or fewer after
+its SFD has a length of zero. It is counted as one frame of zero bytes under its
+status (``CODE`` when an idle or start character ends it) and is never
+forwarded.
 A frame with any receive error is dropped by admission and counted under the
 reason that matches its status.
 
