@@ -117,6 +117,8 @@ module hg_mac_rx
   logic                         eof_runt_q;
   logic                         eof_fcs_bad_d;
   logic                         eof_fcs_bad_q;
+  logic                         eof_empty_d;
+  logic                         eof_empty_q;
 
   // start detection
   logic                         start_lane0;
@@ -225,6 +227,7 @@ module hg_mac_rx
       word_o.sof        = eof_sof_q;
       word_o.eof        = 1'b1;
       word_o.last_bytes = eof_last_q;
+      word_o.empty      = eof_empty_q;
       word_o.status     = eof_status;
       word_o.stamp      = eof_stamp_q;
       word_o.data       = eof_data_q;
@@ -232,6 +235,7 @@ module hg_mac_rx
       word_o.sof        = !written_q;
       word_o.eof        = 1'b0;
       word_o.last_bytes = 3'd7;
+      word_o.empty      = 1'b0;
       word_o.status     = HG_RX_OK;
     end
   end
@@ -243,6 +247,7 @@ module hg_mac_rx
   logic                    end_flush;
   logic                    end_from_word;
   logic [             2:0] end_last;
+  logic                    end_empty;
 
   assign total_bytes   = bytes_q + BYTE_COUNT_W'(word_bytes);
   assign full_bytes    = bytes_q + WORD_BYTES;
@@ -253,11 +258,13 @@ module hg_mac_rx
     end_flush     = 1'b0;
     end_from_word = 1'b0;
     end_last      = '0;
+    end_empty     = 1'b0;
     if (capped_q) begin
       end_last = LAST_INDEX_BYTES;
     end else if (!hold_valid_q) begin
       end_from_word = 1'b1;
       end_last      = (word_bytes > 4'd4) ? 3'(word_bytes - 4'd5) : 3'd0;
+      end_empty     = word_bytes <= 4'd4;
     end else if (word_bytes > 4'd4 && !hold_at_limit) begin
       end_flush     = 1'b1;
       end_from_word = 1'b1;
@@ -294,6 +301,7 @@ module hg_mac_rx
     eof_over_d    = eof_over_q;
     eof_runt_d    = eof_runt_q;
     eof_fcs_bad_d = eof_fresh_q ? fcs_bad : eof_fcs_bad_q;
+    eof_empty_d   = eof_empty_q;
     flush         = 1'b0;
     dropped_o     = 1'b0;
 
@@ -356,6 +364,7 @@ module hg_mac_rx
               eof_valid_d = 1'b1;
               eof_trunc_d = 1'b1;
               eof_sof_d   = 1'b0;
+              eof_empty_d = 1'b0;
               state_d     = RX_DISCARD;
             end
           end
@@ -368,6 +377,7 @@ module hg_mac_rx
               eof_valid_d = 1'b1;
               eof_trunc_d = 1'b1;
               eof_sof_d   = 1'b0;
+              eof_empty_d = 1'b0;
             end
           end else if (!written_q && !end_flush && !eof_free) begin
             dropped_o = 1'b1;
@@ -384,6 +394,7 @@ module hg_mac_rx
             eof_over_d    = over_q || (total_bytes > MAX_BYTES);
             eof_runt_d    = total_bytes < MIN_BYTES;
             eof_fcs_bad_d = 1'b0;
+            eof_empty_d   = end_empty;
           end
         end
       end
@@ -427,6 +438,7 @@ module hg_mac_rx
       eof_over_q    <= 1'b0;
       eof_runt_q    <= 1'b0;
       eof_fcs_bad_q <= 1'b0;
+      eof_empty_q   <= 1'b0;
     end else begin
       state_q       <= state_d;
       offset_q      <= offset_d;
@@ -449,6 +461,7 @@ module hg_mac_rx
       eof_over_q    <= eof_over_d;
       eof_runt_q    <= eof_runt_d;
       eof_fcs_bad_q <= eof_fcs_bad_d;
+      eof_empty_q   <= eof_empty_d;
     end
   end
 
@@ -461,6 +474,8 @@ module hg_mac_rx
   `HG_ASSERT(a_write_only_when_ready, clk_i, rst_ni, word_valid_o |-> word_ready_i)
   `HG_ASSERT(a_single_write, clk_i, rst_ni, !(eof_write && flush))
   `HG_ASSERT(a_end_after_fcs, clk_i, rst_ni, eof_write && eof_fresh_q |-> $past(state_q) == RX_DATA)
+  `HG_ASSERT_IMPLIES(a_empty_single_word, clk_i, rst_ni, word_valid_o && word_o.empty,
+                    word_o.sof && word_o.eof && word_o.status != HG_RX_OK)
   `HG_ASSERT(a_trunc_slot_free, clk_i, rst_ni,
              (state_q == RX_DATA) && fifo_active_i && written_q && !slot_free |-> eof_free)
 

@@ -161,6 +161,8 @@ package hg_pkg;
     logic          sof;
     logic          eof;
     logic [2:0]    last_bytes;
+    // the frame ended within its FCS and holds no byte, last_bytes is ignored
+    logic          empty;
     hg_rx_status_e status;
     hg_stamp_t     stamp;
     logic [63:0]   data;

@@ -103,7 +103,12 @@ module hg_ingress_input
   assign flush = flush_q && staging_room_i;
 
   assign word_last = in_word_i.eof;
-  assign word_bytes = word_last ? 4'(in_word_i.last_bytes) + 4'd1 : 4'd8;
+  always_comb begin
+    word_bytes = 4'd8;
+    if (word_last) begin
+      word_bytes = in_word_i.empty ? 4'd0 : 4'(in_word_i.last_bytes) + 4'd1;
+    end
+  end
   assign length_next = (start ? '0 : length_q) + hg_len_t'(word_bytes);
 
   // header bytes 0 to 21 from the first three words
@@ -242,6 +247,7 @@ module hg_ingress_input
   assign request_o     = request;
 
   `HG_ASSERT(a_request_room, clk_i, rst_ni, request |-> request_room_i)
+  `HG_ASSERT_IMPLIES(a_empty_single_word, clk_i, rst_ni, accept && in_word_i.empty, start && word_last)
   `HG_ASSERT(a_frame_length, clk_i, rst_ni, (start || extend) |-> length_next <= MAX_STORED)
   `HG_INVARIANT(a_no_ready_before_init, clk_i, rst_ni, init_done_i || !in_ready_o)
 
