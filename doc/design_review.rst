@@ -687,3 +687,25 @@ and medium for a missed budget or target.
        a burst raised and the rate changed on a part-used bucket),
        ``policing_edges``, ``admission_limits``, ``be_rate`` and the policer
        unit testbench in both configurations.
+   * - R7-15
+     - A frame that an idle or start character cut four bytes or fewer after
+       its SFD was counted as ``CODE`` with 1 byte, and one that a terminate
+       ended there as ``RUNT`` with 1 byte, because the end word of the
+       receiver carries 1 to 8 bytes. The specification gave no length for
+       a frame that holds nothing but FCS bytes.
+     - medium
+     - The receive word has an ``empty`` flag, which the receiver sets on the
+       end word of such a frame for a start on either lane and for every end
+       character. The ingress input takes that word as zero bytes, so the
+       frame is stored and counted with a length of 0 under its status and
+       dropped by admission. The flag widens the receive FIFO from 89 to 90
+       bits, which still fits its two columns of 46-bit register files. The
+       specification states the rule (XGMII receive).
+     - Assertions ``a_empty_single_word`` in the receiver and in the ingress
+       input, unit testbench ``unit-mac`` (0 to 20 and 56 to 80 bytes after
+       the SFD on lanes 0 and 4, cut by idle and by start and ended by
+       terminate, and the old end word fails it for 0 to 4 bytes), top-level
+       tests ``mac_errors``, ``mac_start_in_frame``, ``forwarding``,
+       ``line_rate_64``, ``counter_carry`` and ``counter_snapshot``. None of
+       these top-level tests sends a frame that ends within its FCS, so the
+       counter rows of such a frame are not checked at the top level.

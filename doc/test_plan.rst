@@ -1029,6 +1029,15 @@ Unit testbenches and proofs
        both banks. A third configuration checks that stream table commands
        and BE rate writes report their bank writes and the cycles in which a
        write is in progress.
+   * - ``dv/unit/mac``
+     - The XGMII receiver with the ingress input behind it. Frames of 0 to 20
+       and of 56 to 80 bytes after the SFD, started on lane 0 and on lane 4,
+       are cut by an idle or a start character or ended by a terminate with a
+       good FCS. Every frame must give exactly one end word with its status,
+       the empty flag when four bytes or fewer follow the SFD and its bytes
+       less four, and the ingress input must hand on the same status with a
+       length of those bytes, 0 for a frame within its FCS. The receive FIFO
+       is left out, so the receiver is never held back.
    * - ``formal/buffer``
      - Cell and reference-count conservation at two ports and 16 cells,
        including a pop and a splice on one list in adjacent cycles (bounded,
