@@ -707,5 +707,8 @@ and medium for a missed budget or target.
        terminate, and the old end word fails it for 0 to 4 bytes), top-level
        tests ``mac_errors``, ``mac_start_in_frame``, ``forwarding``,
        ``line_rate_64``, ``counter_carry`` and ``counter_snapshot``. None of
-       these top-level tests sends a frame that ends within its FCS, so the
-       counter rows of such a frame are not checked at the top level.
+       these top-level tests sends a frame that ends within its FCS. A copy
+       of ``mac_start_in_frame`` outside the repository, with ten such frames
+       per port (0 to 4 bytes, lanes 0 and 4, cut by idle and by start) and a
+       model that gives them no bytes, passed its counter checks, and with
+       the old receiver every port's ``CODE`` row held 10 bytes too many.
