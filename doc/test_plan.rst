@@ -906,13 +906,24 @@ own checks.
        the correctable one in ``ECC_FIRST`` and the uncorrectable one in
        ``ECC_LAST``, while every copy of the second frame ends with an error
        and every copy of the first leaves whole. Last, host frames to the host
-       output, whose path runs on the core clock alone, carry a single-bit
-       error that is first read in the log a fixed number of cycles u after
-       the frame's first beat f, found by halving and read again on both
-       sides. A clear of the buffer data log performed in f + u - 3 to f +
-       u - 1 must leave the error logged, and one in f + u must empty the log.
-       Clears of ``ECC_CORR`` in f + u - 2 to f + u, with the bit clear and
-       set beforehand, are checked as for ``TBL_DONE``. The saturation of the
+       output carry a single-bit error in their first beat, in cycle f. The
+       specification binds no cycle from f to the error, and the design reads
+       it first in f + 54 or f + 55 from frame to frame, so every trial is
+       accepted when some cycle f + u fits all that it shows, with
+       ``ECC_CORR`` alone enabled: ``irq_o`` in every cycle from f + 1 to 40
+       cycles past the latest u seen, the log and ``IRQ_STATUS`` after it,
+       and any ``ECC_CORR_COUNT`` read. The log and the bit must change in
+       f + u and ``irq_o`` one cycle later. Each trial is aimed with a
+       latency seen before, picked at random, and trials are repeated until
+       reads have fallen in f + u - 1 and f + u, clears of the buffer data
+       log in f + u - 3 to f + u, and clears of ``ECC_CORR`` one cycle before,
+       in and one cycle after f + u - 1 with the bit clear beforehand. A clear
+       of the log before f + u must leave the error logged, and one in f + u
+       must empty it. With the bit set beforehand, a read of
+       ``ECC_CORR_COUNT`` in the cycle of the clear tells a clear that meets
+       the event from one after it, and clears one cycle before, in and at
+       least one cycle after f + u - 1 are checked as for ``TBL_DONE``. A kind of trial whose cycles are not
+       all met in six trials per cycle fails. The saturation of the
        error counts is not reached, because a 32-bit count needs 2^32 injected
        errors and each injection takes a register write and a frame.
    * - ``counter_snapshot``

@@ -1,6 +1,9 @@
 localparam bit [31:0] IrqTblDone = 32'h0000_0400;
 localparam bit [31:0] IrqCorrected = 32'h0000_0010;
 
+// bound on the cycles from a host frame's first beat to its ECC event
+localparam int HostLimit = 4000;
+
 // a counter row read during traffic, numbered as in the test's row list
 typedef struct {
   int          row;
@@ -421,12 +424,10 @@ class hg_rule_tests;
   endtask
 
   // A host frame to the host output with a single-bit error in its first
-  // beat, which every part of the path handles on the core clock, so the
-  // cycle of the error is fixed against the cycle f of the frame's first
-  // beat. A write of value to address is performed in f + write_offset and
-  // ECC_CORR_COUNT read in f + probe_offset, each left out when negative.
-  // With keep_status IRQ_STATUS is not cleared first. irq_o is sampled from
-  // f + irq_from to f + irq_to.
+  // beat, f being the cycle of that beat. A write of value to address is
+  // performed in f + write_offset and ECC_CORR_COUNT read in f + probe_offset,
+  // each left out when negative. With keep_status IRQ_STATUS is not cleared
+  // first. irq_o is sampled from f + irq_from to f + irq_to.
   task host_trial(bit [15:0] address, bit [31:0] value, int write_offset, int probe_offset,
                   bit keep_status, int irq_from, int irq_to, output bit [31:0] probe,
                   output bit [31:0] words[4], output bit [31:0] status, output bit levels[$]);
@@ -461,82 +462,173 @@ class hg_rule_tests;
     env.bus.read(RegIrqStatus, status);
   endtask
 
-  task host_probe(int probe_offset, output bit [31:0] probe);
-    bit [31:0] words[4];
-    bit [31:0] status;
-    bit levels[$];
-    host_trial(RegEccClear, 32'h1, -1, probe_offset, 1'b0, 0, 0, probe, words, status, levels);
+  // The cycle from a host frame's first beat to its ECC event is not fixed,
+  // so a trial passes when some u from 1 to HostLimit fits all it shows, u
+  // being the cycle f + u in which a read first sees the error. The log and
+  // ECC_CORR change in that cycle, the bit counts as set in f + u - 1, and a
+  // clear of the log performed before f + u leaves the error logged.
+  function void fitting_latencies(bit log_clear, int clear_offset, bit preset, int probe_offset,
+                                  bit [31:0] probe, bit [31:0] words[4], bit [31:0] status,
+                                  bit levels[$], int irq_from, output int fits[$]);
+    int status_clear = log_clear ? -1 : clear_offset;
+    fits.delete();
+    for (int u = 1; u <= HostLimit; u++) begin
+      bit fit = 1'b1;
+      bit logged = !log_clear || clear_offset < 0 || clear_offset < u;
+      if (probe_offset >= 0 && (probe != 0) != (probe_offset >= u)) fit = 1'b0;
+      if ((words[0] != 0) != logged) fit = 1'b0;
+      if (((status & IrqCorrected) != 0) != status_in(HostLimit + 1000, preset, u - 1, status_clear))
+        fit = 1'b0;
+      foreach (levels[i])
+        if (fit && levels[i] != status_in(irq_from + i - 1, preset, u - 1, status_clear)) fit = 1'b0;
+      if (fit) fits.push_back(u);
+    end
+  endfunction
+
+  function int smallest(int values[$]);
+    int result = values[0];
+    foreach (values[i]) if (values[i] < result) result = values[i];
+    return result;
+  endfunction
+
+  function int largest(int values[$]);
+    int result = values[0];
+    foreach (values[i]) if (values[i] > result) result = values[i];
+    return result;
+  endfunction
+
+  // One of the latencies seen so far and a wanted relation, both picked at
+  // random. The latency can change with the order of the trials, and a
+  // fixed choice could then keep missing it.
+  function int pick_offset(int latencies[$], int wanted[$], int shift);
+    int latency = latencies[$urandom_range(latencies.size() - 1)];
+    int relation = wanted[$urandom_range(wanted.size() - 1)];
+    return latency + relation - shift;
+  endfunction
+
+  function string trial_text(bit [31:0] words[4], bit [31:0] status, bit levels[$], int irq_from);
+    string trace = "";
+    foreach (levels[i]) trace = {trace, levels[i] ? "1" : "0"};
+    return $sformatf("counts %0d/%0d, first 0x%08x, last 0x%08x, IRQ_STATUS 0x%08x, irq_o from f + %0d: %s",
+                     words[0], words[1], words[2], words[3], status, irq_from, trace);
+  endfunction
+
+  // Trials of one kind, each aimed with the latencies seen so far, until
+  // every wanted relation has been met. Kind 0 reads ECC_CORR_COUNT in f + t
+  // (relation t - u), kind 1 clears the log in f + t (t - u), and kinds 2
+  // and 3 clear ECC_CORR in f + t, with the bit clear or set beforehand
+  // (t - u + 1). The irq clears also read ECC_CORR_COUNT in f + t, which
+  // tells a clear that meets the event from one after it.
+  task host_kind(int kind, int wanted[$], ref int latencies[$], output int trials);
+    string names[4] = '{"ECC_CORR_COUNT read", "ECC_CLEAR", "ECC_CORR clear, bit clear before",
+                        "ECC_CORR clear, bit set before"};
+    bit preset = kind == 3;
+    int shift = kind >= 2 ? 1 : 0;
+    int limit = 6 * wanted.size();
+    trials = 0;
+    while (wanted.size() > 0 && trials < limit) begin
+      int offset = pick_offset(latencies, wanted, shift);
+      int span = largest(latencies) + 40;
+      int irq_from = 1;
+      bit [31:0] probe;
+      bit [31:0] words[4];
+      bit [31:0] status;
+      bit levels[$];
+      int fits[$];
+      bit [15:0] address = kind == 1 ? RegEccClear : RegIrqStatus;
+      bit [31:0] value = kind == 1 ? 32'h1 : IrqCorrected;
+      int probe_offset = kind == 1 ? -1 : offset;
+      int write_offset = kind == 0 ? -1 : offset;
+      int low;
+      int high;
+      int met = HostLimit;
+
+      if (preset) host_trial(RegEccClear, 32'h1, -1, -1, 1'b0, 0, 0, probe, words, status, levels);
+      host_trial(address, value, write_offset, probe_offset, preset, irq_from, span, probe, words,
+                 status, levels);
+      trials++;
+      checks++;
+      if (words[0] != 0 && (words[0] != 1 || words[1] != 0 || words[2][31:30] != 2'b10
+                            || words[3] != words[2] || words[2][25:18] == 0))
+        tb_error($sformatf("%s in f + %0d: %s, expected one corrected error or an empty log",
+                           names[kind], offset, trial_text(words, status, levels, irq_from)));
+      checks++;
+      if ((status & ~IrqCorrected) != 32'h0000_1000)
+        tb_error($sformatf("%s in f + %0d: IRQ_STATUS 0x%08x, expected INJECT_DONE and at most ECC_CORR",
+                           names[kind], offset, status));
+
+      fitting_latencies(kind == 1, write_offset, preset, probe_offset, probe, words, status, levels,
+                        irq_from, fits);
+      checks++;
+      if (fits.size() == 0) begin
+        tb_error($sformatf("%s in f + %0d%s: %s, which fits no cycle of the error", names[kind],
+                           offset, probe_offset >= 0 ? $sformatf(", ECC_CORR_COUNT %0d", probe) : "",
+                           trial_text(words, status, levels, irq_from)));
+        continue;
+      end
+      if (fits.size() == 1) latencies.push_back(fits[0]);
+
+      // the relation met, or the clear after the set when only that is known
+      low = offset - largest(fits) + shift;
+      high = offset - smallest(fits) + shift;
+      if (low == high) met = low;
+      else if (kind == 3 && low >= 1) met = 1;
+      foreach (wanted[i])
+        if (wanted[i] == met) begin
+          wanted.delete(i);
+          break;
+        end
+    end
+    if (wanted.size() > 0) begin
+      string missing = "";
+      foreach (wanted[i]) missing = {missing, $sformatf(" %0d", wanted[i])};
+      tb_error($sformatf("%s: placed at%s against the error in none of %0d trials", names[kind],
+                         missing, trials));
+    end
   endtask
 
-  // The log of RAM 0 and ECC_CORR first read set in cycle f + u, so the error
-  // is presented in f + u - 3 and the bit set in f + u - 1. A clear of the
-  // log performed in f + u - 3 to f + u - 1 must leave the error logged, and
-  // one in f + u removes it. A clear of ECC_CORR in f + u - 1 leaves it set.
+  // The first trial finds the error within f + HostLimit. Reads are then
+  // placed in the cycle before and the cycle of u, clears of the log in
+  // f + u - 3 to f + u, and clears of ECC_CORR one cycle before, in and one
+  // cycle after the cycle that sets it.
   task check_host_races(output string summary);
-    int low = 1;
-    int high = 4000;
     bit [31:0] probe;
     bit [31:0] words[4];
     bit [31:0] status;
     bit levels[$];
-    int trials = 0;
+    int fits[$];
+    int latencies[$];
+    int counts[int];
+    int trials[4];
+    int total = 1;
+    string seen = "";
     env.api.add_stream(stream_mac(311), 12'd1, 311, 0, 9'h100);
     clock.measure_delays();
-    host_probe(high, probe);
-    if (probe != 1) begin
-      tb_error($sformatf("ECC_CORR_COUNT %0d in f + %0d of a corrected host frame", probe, high));
+    env.bus.write(RegIrqEnable, IrqCorrected);
+
+    host_trial(RegEccClear, 32'h1, -1, HostLimit, 1'b0, 1, HostLimit, probe, words, status, levels);
+    fitting_latencies(1'b0, -1, 1'b0, HostLimit, probe, words, status, levels, 1, fits);
+    checks++;
+    if (probe != 1 || fits.size() != 1) begin
+      tb_error($sformatf("ECC_CORR_COUNT %0d in f + %0d of a corrected host frame, %0d cycles fit",
+                         probe, HostLimit, fits.size()));
+      env.bus.write(RegIrqEnable, 32'h0);
       return;
     end
-    while (low < high) begin
-      int middle = (low + high) / 2;
-      host_probe(middle, probe);
-      if (probe == 1) high = middle;
-      else low = middle + 1;
-    end
-    host_probe(high - 1, probe);
-    if (probe != 0)
-      tb_error($sformatf("ECC_CORR_COUNT %0d in f + %0d on a second trial", probe, high - 1));
-    host_probe(high, probe);
-    if (probe != 1)
-      tb_error($sformatf("ECC_CORR_COUNT %0d in f + %0d on a second trial", probe, high));
+    latencies.push_back(fits[0]);
 
-    for (int offset = high - 3; offset <= high; offset++) begin
-      bit logged = offset < high;
-      host_trial(RegEccClear, 32'h1, offset, -1, 1'b0, 0, 0, probe, words, status, levels);
-      trials++;
-      checks++;
-      if (logged ? words[0] != 1 || words[1] != 0 || words[2][31:30] != 2'b10 || words[3] != words[2]
-                 : words[0] != 0 || words[1] != 0 || words[2] != 0 || words[3] != 0)
-        tb_error($sformatf(
-                 "ECC_CLEAR in f + %0d, error first read in f + %0d: counts %0d/%0d, first 0x%08x, last 0x%08x, expected %s",
-                 offset, high, words[0], words[1], words[2], words[3],
-                 logged ? "the error logged" : "an empty log"));
-      checks++;
-      if (status != 32'h0000_1010)
-        tb_error($sformatf("IRQ_STATUS 0x%08x after ECC_CLEAR in f + %0d", status, offset));
-    end
+    host_kind(0, '{-1, 0}, latencies, trials[0]);
+    host_kind(1, '{-3, -2, -1, 0}, latencies, trials[1]);
+    host_kind(2, '{-1, 0, 1}, latencies, trials[2]);
+    host_kind(3, '{-1, 0, 1}, latencies, trials[3]);
 
-    env.bus.write(RegIrqEnable, IrqCorrected);
-    for (int preset = 0; preset < 2; preset++) begin
-      for (int offset = high - 2; offset <= high; offset++) begin
-        longint set_cycle = high - 1;
-        bit expected = status_in(high + 1000, preset[0], set_cycle, offset);
-        if (preset) host_trial(RegEccClear, 32'h1, -1, -1, 1'b0, 0, 0, probe, words, status, levels);
-        host_trial(RegIrqStatus, IrqCorrected, offset, -1, preset[0], high - 4, high + 4, probe,
-                   words, status, levels);
-        trials++;
-        checks++;
-        if (((status & IrqCorrected) != 0) != expected)
-          tb_error($sformatf(
-                   "ECC_CORR set in f + %0d, %s beforehand, cleared in f + %0d: IRQ_STATUS 0x%08x, expected the bit %s",
-                   set_cycle, preset ? "set" : "clear", offset, status, expected ? "set" : "clear"));
-        check_levels("ECC_CORR", levels, high - 4, preset[0], set_cycle, offset, "f");
-      end
-    end
     env.bus.write(RegIrqEnable, 32'h0);
     env.bus.write(RegEccClear, 32'h1);
     env.bus.write(RegIrqStatus, 32'hffff_ffff);
-    summary = $sformatf("host frame error first read in f + %0d, %0d clear races", high, trials);
+    foreach (latencies[i]) counts[latencies[i]]++;
+    foreach (counts[u]) seen = {seen, seen == "" ? "" : ", ", $sformatf("f + %0d in %0d", u, counts[u])};
+    foreach (trials[i]) total += trials[i];
+    summary = $sformatf("host frame error first read in %s trials, %0d host trials", seen, total);
   endtask
 
   task run_irq_ecc_logs();
