@@ -713,6 +713,26 @@ own checks.
        dispatched during the reset may count as ``RESET_DROP``, but every frame
        received after the release, the host frame among them, must be sent
        whole, and ``STATUS`` must read ``READY``.
+   * - ``reset_first_access``
+     - Each reset alone with transfers at its end. A core reset is asserted
+       in mid-traffic while most ports send the early part of a 1,500-byte
+       frame, and each frame on the pins then must end with an error
+       character. A bus write of ``IRQ_ENABLE``, a ``STATUS`` read and a host
+       frame wait through the reset and the initialization. No ready output
+       may be high in any cycle of the reset, the core must be ready at most
+       8,400 cycles after the release, the write must be taken in the first
+       cycle in which any ready output is high, the read must return
+       ``READY``, and the written value must read back. A second core reset,
+       without traffic, places a frame on every port so that its start
+       character is sampled at the first receive edge after the core edge of
+       the first transfer, using the initialization time of the first reset.
+       The reset is repeated, up to three times, until the core is ready in
+       the same cycle again. With the tables empty, every such frame must be
+       counted as ``MISS`` and none as ``RX_DROPPED``. Last, the receive reset
+       of port 6 cuts a 1,500-byte frame (``TRUNCATED``), and a 100-byte
+       frame inside the reset and a 1,000-byte frame that starts inside it
+       and runs past the release must not be counted, while the other ports
+       forward. The next frame of port 6 must be forwarded.
    * - ``servo_step_schedule``
      - One sync master 5 us ahead of the switch, ``MIN_MASTERS`` 1, and port 2
        entries at 10,140, 13,000, 15,000 and 20,000 ns of a 50 us cycle, each

@@ -16,7 +16,7 @@ TESTS := forwarding registers buffer_exhaustion throughput_random throughput_mix
 	reconfig_target reconfig_corners reconfig_refusals reconfig_races reconfig_jumbo_commit schedule_start step_guard sync_late_launch sync_settings \
 	cycle_timing sync_reconfig cycle_one_second tt_window_edges sync_eight_masters sync_lost_step time_increment \
 	sync_negative_step \
-	arrival_rx_reset reset_tx_first_cycle servo_step_schedule \
+	arrival_rx_reset reset_tx_first_cycle servo_step_schedule reset_first_access \
 	high_words counter_carry sync_mark_below_delay sync_step_collections \
 	sync_step_back_delay sync_step_below_zero tt_time_wrap \
 	register_access admission_limits policing_edges mac_start_in_frame \

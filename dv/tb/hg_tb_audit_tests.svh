@@ -3,6 +3,13 @@ class hg_audit_tests;
   hg_env   env;
   real     worst_arrival;
   int      arrivals_checked;
+  int      ready_in_reset;
+  string   ready_in_reset_first;
+  longint  first_ready;
+  longint  write_address_cycle;
+  longint  write_data_cycle;
+  longint  read_cycle;
+  longint  host_cycle;
 
   function new(hg_tests base);
     tests = base;
@@ -13,6 +20,7 @@ class hg_audit_tests;
     case (name)
       "arrival_rx_reset": run_arrival_rx_reset();
       "reset_tx_first_cycle": run_reset_tx_first_cycle();
+      "reset_first_access": run_reset_first_access();
       "servo_step_schedule": run_servo_step_schedule();
       default: tb_error($sformatf("unknown audit test %s", name));
     endcase
@@ -235,6 +243,311 @@ class hg_audit_tests;
     tests.results = $sformatf(
         "host beat %.0f ps and bus read %.0f ps after the release, %0d frames received after it",
         host_fire - release_time, read_fire - release_time, ended_after);
+  endtask
+
+  // ready outputs from the assertion of the core reset on, sampled after the
+  // bus and host drivers have set their valid signals for the cycle
+  task watch_ready_outputs(bit want_read, bit want_host);
+    longint started = ctrl_vif.core_cycles;
+    ready_in_reset = 0;
+    first_ready = -1;
+    write_address_cycle = -1;
+    write_data_cycle = -1;
+    read_cycle = -1;
+    host_cycle = -1;
+    while (write_address_cycle < 0 || write_data_cycle < 0 || (want_read && read_cycle < 0)
+           || (want_host && host_cycle < 0)) begin
+      longint cycle;
+      bit [3:0] ready;
+      @(negedge ctrl_vif.clk_core);
+      #2;
+      cycle = ctrl_vif.core_cycles;
+      ready = {host_in_vif.tready, axil_vif.arready, axil_vif.wready, axil_vif.awready};
+      if (cycle - started > 40000) begin
+        tb_error("ready outputs: the waiting transfers were not all taken");
+        return;
+      end
+      if (!ctrl_vif.rst_core_n) begin
+        if (ready != 0) begin
+          if (ready_in_reset == 0)
+            ready_in_reset_first = $sformatf("tready/arready/wready/awready %04b in core cycle %0d",
+                                             ready, cycle);
+          ready_in_reset++;
+        end
+        continue;
+      end
+      if (first_ready < 0 && ready != 0) first_ready = cycle;
+      if (write_address_cycle < 0 && axil_vif.awvalid && axil_vif.awready)
+        write_address_cycle = cycle;
+      if (write_data_cycle < 0 && axil_vif.wvalid && axil_vif.wready) write_data_cycle = cycle;
+      if (read_cycle < 0 && axil_vif.arvalid && axil_vif.arready) read_cycle = cycle;
+      if (host_cycle < 0 && host_in_vif.tvalid && host_in_vif.tready) host_cycle = cycle;
+    end
+  endtask
+
+  task expect_ready_low(string when);
+    if (ready_in_reset != 0)
+      tb_error($sformatf("%s: a ready output high in %0d cycles of the core reset, first %s", when,
+                         ready_in_reset, ready_in_reset_first));
+  endtask
+
+  // The start character in the word sampled at the first rising receive edge
+  // after the core edge that ends cycle, at which the first transfer is made.
+  // The port must be idle, so that the driver starts the frame on lane 0 of
+  // the first word it may use.
+  task aim_rx_frame(int port, longint cycle, hg_frame frame, output realtime target);
+    virtual hg_xgmii_if link = rx_vif[port];
+    realtime negative;
+    int words = 1;
+    while (ctrl_vif.core_cycles < cycle - 40) @(negedge ctrl_vif.clk_core);
+    @(negedge ctrl_vif.clk_core);
+    target = $realtime + ctrl_vif.core_period / 2.0
+        + real'(cycle - ctrl_vif.core_cycles) * ctrl_vif.core_period;
+    @(negedge link.clk);
+    negative = $realtime;
+    while (negative + real'(words) * link.period + link.period / 2.0 <= target) words++;
+    frame.not_before = negative + real'(words) * link.period - env.drivers[port].link_delay - 1.0;
+    env.drivers[port].send(frame);
+  endtask
+
+  // the frame on each port's pins at the core reset, by its start time, ends
+  // with an error character when enough of it is left to reach the pins after
+  // the reset
+  task check_cut_ends(bit checked[8], realtime starts[8], int ended_from, output int cut);
+    cut = 0;
+    foreach (checked[port]) begin
+      bit found = 1'b0;
+      if (!checked[port]) continue;
+      for (int i = ended_from; i < env.error_ended.size(); i++) begin
+        hg_frame frame = env.error_ended[i];
+        if (frame.egress != port || frame.start_time != starts[port]) continue;
+        found = 1'b1;
+        if (frame.end_char != 8'hfe)
+          tb_error($sformatf("port %0d: frame cut by the core reset ends with control 0x%02x after %0d bytes, expected an error character",
+                             port, frame.end_char, frame.data.size()));
+        else cut++;
+      end
+      if (!found)
+        tb_error($sformatf("port %0d: frame on the pins at the core reset did not end with an error character",
+                           port));
+    end
+  endtask
+
+  // Every reset alone, with transfers in the first cycle after it. A core
+  // reset in mid-traffic with a bus write, a bus read of STATUS and a host
+  // frame waiting, a core reset with frames aimed at the first receive word
+  // after the core is ready, and a receive reset with frames that arrive
+  // while it is held. The transmit reset is tested alone by
+  // reset_tx_first_cycle.
+  task run_reset_first_access();
+    int streams[$] = '{100, 101, 102, 103, 104, 105, 106, 107};
+    bit checked[8];
+    realtime starts[8];
+    int ended_from;
+    int near_end = 0;
+    int early = 0;
+    int cut;
+    longint release_cycle;
+    longint ready_cycles;
+    longint host_after;
+    longint read_after;
+    bit [31:0] status;
+    bit [31:0] value;
+    bit [1:0] write_resp;
+    bit [1:0] read_resp;
+    hg_frame host_frame;
+    hg_frame aimed[8];
+    realtime aimed_edge[8];
+    bit placed = 1'b0;
+    int attempts = 0;
+    realtime aimed_after[8];
+    string aimed_text = "";
+    int aimed_dropped = 0;
+    int rx_port = 6;
+    virtual hg_xgmii_if link = rx_vif[rx_port];
+    hg_frame rx_cut;
+    hg_frame rx_inside;
+    hg_frame rx_across;
+    hg_frame rx_next;
+
+    tests.add_port_streams();
+    tests.queue_traffic(5);
+    env.drain(100000000.0);
+
+    // core reset in mid-traffic, while most ports are early in a frame
+    tests.queue_traffic(30, 1500);
+    #(4000000.0);
+    for (int polls = 0; polls < 1000 && early < 6; polls++) begin
+      @(negedge ctrl_vif.clk_tx);
+      #1;
+      early = 0;
+      foreach (env.monitors[port])
+        if (env.monitors[port].state == hg_xgmii_monitor::Data && env.monitors[port].bytes.size() <= 1000)
+          early++;
+    end
+    ended_from = env.error_ended.size();
+    foreach (env.monitors[port]) begin
+      hg_xgmii_monitor monitor = env.monitors[port];
+      bit sending = monitor.state == hg_xgmii_monitor::Preamble || monitor.state == hg_xgmii_monitor::Data;
+      checked[port] = sending && monitor.bytes.size() + 256 <= 1504;
+      starts[port] = 0.0;
+      if (sending) starts[port] = monitor.current.start_time;
+      if (sending && !checked[port]) near_end++;
+    end
+    env.predicting = 1'b0;
+    ctrl_vif.rst_core_n = 1'b0;
+    host_frame = env.make_frame(stream_mac(103), HostPort, 100);
+    env.bus.timeout_cycles = 40000;
+    fork
+      watch_ready_outputs(1'b1, 1'b1);
+      env.bus.write_order(RegIrqEnable, 32'h0000_0400, AddressWithData, write_resp);
+      env.bus.read_resp(RegStatus, status, read_resp);
+      begin
+        repeat (50) @(posedge ctrl_vif.clk_core);
+        foreach (env.drivers[port]) env.drivers[port].pending.delete();
+        #(2000000.0);
+        env.model.forget_all();
+        env.model.reset_config();
+        foreach (env.monitors[port]) env.monitors[port].stray_characters = 0;
+        env.predicting = 1'b1;
+        env.host_driver.send(host_frame);
+        repeat (8) @(negedge ctrl_vif.clk_core);
+        if (axil_vif.awvalid !== 1'b1 || axil_vif.wvalid !== 1'b1 || axil_vif.arvalid !== 1'b1
+            || host_in_vif.tvalid !== 1'b1)
+          tb_error("bus write, bus read or host frame not waiting at the release");
+        release_cycle = ctrl_vif.core_cycles;
+        ctrl_vif.rst_core_n = 1'b1;
+      end
+    join
+    env.bus.timeout_cycles = 20000;
+    expect_ready_low("core reset in mid-traffic");
+    ready_cycles = first_ready - release_cycle;
+    host_after = host_cycle - first_ready;
+    read_after = read_cycle - first_ready;
+    if (ready_cycles > 8400)
+      tb_error($sformatf("first ready output %0d core cycles after the release, expected at most 8,400",
+                         ready_cycles));
+    if (write_address_cycle != first_ready || write_data_cycle != first_ready)
+      tb_error($sformatf("waiting write taken in core cycles %0d and %0d (address, data), the first ready output in %0d",
+                         write_address_cycle, write_data_cycle, first_ready));
+    if (write_resp != 2'b00 || read_resp != 2'b00)
+      tb_error($sformatf("first write and read after the core reset: responses %0d and %0d", write_resp,
+                         read_resp));
+    if (!status[0])
+      tb_error($sformatf("STATUS 0x%08x without READY, read taken %0d cycles after the first ready output",
+                         status, read_after));
+    env.api.calibrate_time();
+    env.bus.read(RegIrqEnable, value);
+    if (value != 32'h0000_0400)
+      tb_error($sformatf("IRQ_ENABLE 0x%08x after the write of the first ready cycle", value));
+    env.bus.write(RegIrqEnable, 32'h0);
+    check_cut_ends(checked, starts, ended_from, cut);
+    tests.add_port_streams();
+    tests.queue_traffic(3);
+    tests.finish_and_check(streams);
+
+    // core reset alone, frames aimed at the first receive word after ready;
+    // the time of ready is that of the first reset, taken again until it holds
+    while (!placed && attempts < 3) begin
+      attempts++;
+      env.predicting = 1'b0;
+      ctrl_vif.rst_core_n = 1'b0;
+      env.bus.timeout_cycles = 40000;
+      fork
+        watch_ready_outputs(1'b0, 1'b0);
+        env.bus.write_order(RegIrqEnable, 32'h0, AddressWithData, write_resp);
+        begin
+          repeat (50) @(posedge ctrl_vif.clk_core);
+          env.model.forget_all();
+          env.model.reset_config();
+          @(negedge ctrl_vif.clk_core);
+          release_cycle = ctrl_vif.core_cycles;
+          ctrl_vif.rst_core_n = 1'b1;
+          foreach (aimed[port]) begin
+            automatic int index = port;
+            aimed[index] = env.make_frame(stream_mac(100 + index), index, 100);
+            fork
+              aim_rx_frame(index, release_cycle + ready_cycles, aimed[index], aimed_edge[index]);
+            join_none
+          end
+        end
+      join
+      env.bus.timeout_cycles = 20000;
+      expect_ready_low("core reset alone");
+      foreach (aimed[port]) wait (aimed[port].start_time != 0.0);
+      #(1000000.0);
+      env.api.calibrate_time();
+      placed = first_ready == release_cycle + ready_cycles;
+      aimed_text = "";
+      aimed_dropped = 0;
+      foreach (aimed[port]) begin
+        realtime ready_edge = aimed_edge[port]
+            - real'(release_cycle + ready_cycles - first_ready) * ctrl_vif.core_period;
+        hg_counter_t dropped;
+        aimed_after[port] = aimed[port].start_time - ready_edge;
+        if (placed && (aimed_after[port] <= 0.0 || aimed_after[port] > rx_vif[port].period))
+          tb_error($sformatf("port %0d: start sampled %.0f ps after the edge of the first transfer, not in the next receive word",
+                             port, aimed_after[port]));
+        env.api.read_counter(0, 16 * port + ReasonRxDropped, dropped);
+        if (port != 0) aimed_text = {aimed_text, ", "};
+        aimed_text = {aimed_text, $sformatf("%0d %.0f", port, aimed_after[port])};
+        if (dropped.frames != 0) aimed_text = {aimed_text, " dropped"};
+        if (placed && dropped.frames != 0) begin
+          aimed_dropped++;
+          tb_error($sformatf("port %0d: frame sampled %.0f ps after the first transfer of the core counted as RX_DROPPED, expected MISS",
+                             port, aimed_after[port]));
+        end
+
+        // a frame that missed the first word is no part of the check
+        if (!placed) aimed[port].allow_extra = 16'(1 << ReasonRxDropped) | 16'(1 << ReasonMiss);
+        aimed[port].before_ready = aimed_after[port] <= 0.0;
+        void'(env.model.predict(aimed[port], port));
+      end
+      env.predicting = 1'b1;
+      tests.add_port_streams();
+      tests.queue_traffic(2);
+      tests.finish_and_check(streams);
+    end
+    if (!placed)
+      tb_error($sformatf("the core was never ready %0d cycles after the release again in %0d resets",
+                         ready_cycles, attempts));
+
+    // receive reset of one port in mid-traffic, while the others forward
+    for (int other = 0; other < 8; other++) begin
+      if (other == rx_port) continue;
+      for (int i = 0; i < 12; i++)
+        env.drivers[other].send(env.make_frame(stream_mac(100 + (other + 1) % 8), other,
+                                               60 + $urandom_range(600)));
+    end
+    rx_cut = env.make_frame(stream_mac(100 + (rx_port + 1) % 8), rx_port, 1500);
+    rx_cut.allow_extra = 16'(1 << ReasonTruncated);
+    rx_inside = env.make_frame(stream_mac(100 + (rx_port + 1) % 8), rx_port, 100);
+    rx_inside.unseen = 1'b1;
+    rx_across = env.make_frame(stream_mac(100 + (rx_port + 1) % 8), rx_port, 1000);
+    rx_across.unseen = 1'b1;
+    rx_next = env.make_frame(stream_mac(100 + (rx_port + 1) % 8), rx_port, 200);
+    env.drivers[rx_port].send(rx_cut);
+    wait (rx_cut.start_time != 0.0);
+    #(500000.0);
+    link.rst_n = 1'b0;
+    @(negedge link.clk);
+    env.drivers[rx_port].lanes.delete();
+    env.drivers[rx_port].send(rx_inside);
+    env.drivers[rx_port].send(rx_across);
+    wait (rx_across.start_time != 0.0);
+    repeat (20) @(negedge link.clk);
+    link.rst_n = 1'b1;
+    env.drivers[rx_port].send(rx_next);
+    tests.finish_and_check(streams);
+    tests.check_link_errors();
+    foreach (env.model.expects[i])
+      if (env.model.expects[i].frame == rx_next && env.model.expects[i].delivered != 9'(1 << ((rx_port + 1) % 8)))
+        tb_error($sformatf("port %0d: frame after the frames lost in its receive reset delivered to 0x%03x",
+                           rx_port, env.model.expects[i].delivered));
+
+    tests.results = $sformatf(
+        "ready %0d cycles after the core release, bus read %0d and host beat %0d cycles after the waiting write, %0d cut frames ended with an error character (%0d near their end not checked), frames in the first receive word after the first transfer, port and ps after it: %s (%0d dropped), in %0d resets",
+        ready_cycles, read_after, host_after, cut, near_end, aimed_text, aimed_dropped, attempts);
   endtask
 
   // TT frames of the four streams of port 2, sent from port 5 inside their windows

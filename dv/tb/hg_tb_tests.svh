@@ -2330,7 +2330,7 @@ class hg_test_runner;
         hg_steps_tests steps = new(tests);
         steps.run(name);
       end
-      "arrival_rx_reset", "reset_tx_first_cycle", "servo_step_schedule": begin
+      "arrival_rx_reset", "reset_tx_first_cycle", "servo_step_schedule", "reset_first_access": begin
         hg_audit_tests audit = new(tests);
         audit.run(name);
       end
