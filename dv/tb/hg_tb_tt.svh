@@ -131,11 +131,30 @@ class hg_tt_model;
   endfunction
 
   function real entry_time(int port, longint cycle, int index);
-    return real'(cycle) * real'(cycle_len) + real'(tables[bank_of(cycle)][port][index].offset);
+    return cycle_start(cycle) + real'(tables[bank_of(cycle)][port][index].offset);
+  endfunction
+
+  // Times below 0 stand for synchronized times just below 2^64, and cycles below 0 for the
+  // cycles before the wrap. The last of them is cut short at the wrap unless the cycle
+  // length divides 2^64.
+  function longint unsigned wrap_length();
+    return 64'hffff_ffff_ffff_ffff % cycle_len + 1;
+  endfunction
+
+  function real cycle_start(longint cycle);
+    if (cycle >= 0) return real'(cycle) * real'(cycle_len);
+    return real'(cycle + 1) * real'(cycle_len) - real'(wrap_length());
   endfunction
 
   function longint cycle_of(real ns);
-    return longint'($floor(ns / real'(cycle_len)));
+    if (ns >= 0.0) return longint'($floor(ns / real'(cycle_len)));
+    return longint'($floor((ns + real'(wrap_length())) / real'(cycle_len))) - 1;
+  endfunction
+
+  // cluster cycle number modulo 2^32
+  function bit [31:0] cycle_number(longint cycle);
+    if (cycle >= 0) return 32'(cycle);
+    return 32'(64'hffff_ffff_ffff_ffff / cycle_len + 64'(cycle + 1));
   endfunction
 
   function int bank_of(longint cycle);
@@ -220,7 +239,7 @@ class hg_tt_model;
         int count = tables[bank_of(cycle)][port].size();
         real entry_ns;
         if (count == 0) begin
-          if (real'(cycle + 1) * real'(cycle_len) > limit_ns) break;
+          if (cycle_start(cycle + 1) > limit_ns) break;
           cycle++;
           continue;
         end
@@ -274,12 +293,15 @@ class hg_tt_model;
       real entry_ns;
       // an empty table passes its cycle
       if (tables[bank][port].size() == 0) begin
-        if (real'(cursor_cycle[port] + 1) * real'(cycle_len) - TtLeadNs > now_ns) break;
+        if (cycle_start(cursor_cycle[port] + 1) - TtLeadNs > now_ns) break;
         cursor_cycle[port]++;
         continue;
       end
       entry_ns = entry_time(port, cursor_cycle[port], cursor_index[port]);
       if (entry_ns - TtLeadNs > now_ns) break;
+
+      // an entry past the end of a cycle cut short by the wrap waits for the seek
+      if (cursor_cycle[port] < 0 && entry_ns >= cycle_start(cursor_cycle[port] + 1)) break;
       handle(port, cursor_cycle[port], tables[bank][port][cursor_index[port]], entry_ns);
       cursor_index[port]++;
       if (cursor_index[port] == tables[bank][port].size()) begin
@@ -302,13 +324,14 @@ class hg_tt_model;
     if (trace)
       $display("tt: port %0d entry of stream %0d at %.1f ns handled", port, entry.stream, entry_ns);
     if (slots.exists(key)) begin
-      while (slots[key].size() > 0 && int'(32'(slots[key][0].cycle - target)) < 0) begin
+      while (slots[key].size() > 0
+             && int'(cycle_number(slots[key][0].cycle) - cycle_number(target)) < 0) begin
         hg_tt_slot_frame frame = slots[key].pop_front();
         late[port].frames++;
         late[port].bytes += frame.outcome.out_bytes.size();
         frame.outcome.egress_dropped[port] = 1'b1;
       end
-      if (slots[key].size() > 0 && slots[key][0].cycle == target) begin
+      if (slots[key].size() > 0 && cycle_number(slots[key][0].cycle) == cycle_number(target)) begin
         hg_tt_slot_frame frame = slots[key].pop_front();
         hg_tt_launch launch = new();
         launch.outcome = frame.outcome;
@@ -328,8 +351,8 @@ class hg_tt_model;
     int  index = entry_of(bank, port, stream);
     real handle_ns;
     if (!running || index < 0) return 1'b0;
-    handle_ns = real'(cycle_of(end_ns - 50.0)) * real'(cycle_len) +
-        real'(tables[bank][port][index].offset) - TtLeadNs;
+    handle_ns = cycle_start(cycle_of(end_ns - 50.0)) + real'(tables[bank][port][index].offset)
+        - TtLeadNs;
     if (handle_ns < end_ns - 50.0) handle_ns += real'(cycle_len);
     return handle_ns < end_ns + real'(TtAdmissionNs) + 50.0;
   endfunction
@@ -344,7 +367,8 @@ class hg_tt_model;
     hg_frame frame = outcome.frame;
     real arrival = outcome.arrival_ns;
     longint cycle = cycle_of(arrival);
-    real cycle_ns = arrival - real'(cycle) * real'(cycle_len);
+    real cycle_ns = arrival - cycle_start(cycle);
+    real length_ns = cycle_start(cycle + 1) - cycle_start(cycle);
     bit [8:0] room = '0;
     outcome.queue = ClassTt;
     if (!synced) begin
@@ -355,15 +379,16 @@ class hg_tt_model;
       outcome.allowed = 16'(1 << ReasonTtLength) | frame.allow_extra;
       return;
     end
-    if (near_edge(
+    // a host frame's arrival is exact, so it may sit on an edge
+    if (!outcome.exact_arrival && (near_edge(
             cycle_ns, real'(record.window_open)
         ) || near_edge(
             cycle_ns, real'(record.window_close)
         ) || near_edge(
             cycle_ns, 0.0
         ) || near_edge(
-            cycle_ns, real'(cycle_len)
-        ))
+            cycle_ns, length_ns
+        )))
       tb_error($sformatf(
                "tt model: %s arrives at %.1f ns, too close to a window or cycle edge",
                frame.describe(),
