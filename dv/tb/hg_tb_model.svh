@@ -178,6 +178,9 @@ class hg_model;
   realtime               continuous_time_origin;
   real                   continuous_origin_ns;
 
+  // synchronized time less continuous time, moved by the time sets that a test follows
+  real                   set_shift_ns;
+
   // time-triggered frames, when a schedule model is attached
   hg_tt_model            tt;
 
@@ -207,6 +210,7 @@ class hg_model;
       bucket_ns[b][p] = 0.0;
     end
     foreach (rc_busy[s]) rc_busy[s] = 1'b0;
+    set_shift_ns = 0.0;
   endfunction
 
   function void reset_config();
@@ -381,9 +385,11 @@ class hg_model;
       else if (frame.code_error_at >= 0) begin
         status = ReasonCode;
         // an idle or start character ends the frame, and its last four bytes
-        // before the character count as its FCS
-        if ((frame.code_char == 8'h07 || frame.code_char == 8'hfb) && frame.code_error_at >= 5
-            && frame.code_error_at - 4 < data.size())
+        // before the character count as its FCS, so four or fewer leave nothing
+        if ((frame.code_char == 8'h07 || frame.code_char == 8'hfb) && frame.code_error_at <= 4)
+          data.delete();
+        else if ((frame.code_char == 8'h07 || frame.code_char == 8'hfb)
+                 && frame.code_error_at - 4 < data.size())
           data = data[0:frame.code_error_at-5];
       end
       else if (data.size() + 4 > 9216) status = ReasonOversize;
@@ -450,7 +456,7 @@ class hg_model;
         return;
       end
     end else if (record.class_code >= ClassRc0) begin
-      bit [31:0] arrival = 32'(longint'(outcome.arrival_ns));
+      bit [31:0] arrival = 32'(longint'($floor(outcome.arrival_ns - set_shift_ns)));
       int slack = int'(arrival - (rc_next[outcome.stream] - record.rc_jitter));
       bit near = !outcome.exact_arrival && real'(slack) > -policer_margin_ns
           && real'(slack) < policer_margin_ns;
