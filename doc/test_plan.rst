@@ -876,6 +876,29 @@ own checks.
        frame after it, gives ``CODE`` in the same way and no further event.
        The good frames between them are forwarded, and ``FREE_CELLS``
        returns to its idle value.
+   * - ``policing_wrap_short_cut``
+     - Frames cut by an idle or a start character 0 to 8 bytes after the SFD,
+       with the start on lane 0 and on lane 4, each followed by a good frame.
+       Port k takes the cuts after k bytes and port 0 also those after 8, so
+       the ``CODE`` row of each port shows the counted length of one cut, the
+       bytes received less four, or zero for four bytes or fewer. No cut may
+       start a frame or count as ``RX_DROPPED``. A ``TIME_SET`` then puts the
+       time 30 us below 2^64 in a 100,000 ns cluster cycle, which does not
+       divide 2^64, so the last cycle before the wrap is 51,616 ns long.
+       ``TIME_CYCLE_NUM`` and ``TIME_CYCLE_NS`` must read floor(t / L) modulo
+       2^32 and t mod L after the set and after the wrap. Host TT frames of
+       seven streams arrive one core cycle inside and outside their window
+       edges in the short cycle and in cycle 0, nine cycles before the wrap
+       and in the first cycle after it, and link TT frames arrive about 50 ns
+       either side of the wrap. Three RC host streams (intervals of 520 to
+       2,000 ns, jitters of 0 to 2,000 ns) are sent frames exactly at their
+       edge and one cycle before it, with the wrap between frames. One RC
+       link stream with a 20 us interval is sent frames 17 and 21 us after a
+       frame from before the set, in continuous time, and 1 us either side of
+       its next edge past the wrap. Every verdict must be the one planned
+       from the specification's modulo arithmetic, and ``ARRIVAL`` of the
+       host port must read the last host frame's time before and after the
+       wrap.
    * - ``irq_ecc_logs``
      - Interrupt status bits against their clears, and the ECC logs. A
        ``STREAM_WRITE`` performed in cycle s completes in s + 3, so reads of

@@ -1,4 +1,14 @@
+localparam longint unsigned WrapCycleNs = 100000;
+localparam longint WrapSetBelowNs = 30000;
+
 class hg_policing_tests;
+  typedef struct {
+    longint arrival;
+    int     stream;
+    int     reason;
+    string  what;
+  } hg_host_shot_t;
+
   hg_tests        tests;
   hg_env          env;
   hg_tt_tests     cases;
@@ -12,6 +22,10 @@ class hg_policing_tests;
   int             planned_reason [$];
   string          planned_what   [$];
   int unsigned    arrival_checks;
+
+  // host frames of the wrap, sent in arrival order
+  hg_host_shot_t  shots          [$];
+  int unsigned    position_checks;
 
   function new(hg_tests owner);
     tests = owner;
@@ -27,6 +41,7 @@ class hg_policing_tests;
     case (name)
       "policing_edges": run_policing_edges();
       "mac_start_in_frame": run_start_in_frame();
+      "policing_wrap_short_cut": run_wrap_short_cut();
       default: tb_error($sformatf("unknown policing test %s", name));
     endcase
   endtask
@@ -359,6 +374,236 @@ class hg_policing_tests;
         planned_count(ReasonCode),
         env.model.count_final(ReasonCode),
         env.model.count_final(ReasonForwarded)
+    );
+  endtask
+
+  // first core cycle whose synchronized time is at or past ns, where a time below 0 stands for
+  // one just below 2^64
+  function longint cycle_at(longint ns);
+    bit [95:0] offset = {64'(ns), 32'h0} - clock.base_time;
+    if (offset[95]) return clock.base_cycle - longint'((96'd0 - offset) / TimeIncrement);
+    return clock.base_cycle + longint'((offset + TimeIncrement - 96'd1) / TimeIncrement);
+  endfunction
+
+  function longint signed_ns(longint cycle);
+    return longint'(64'(clock.time_at(cycle) >> 32));
+  endfunction
+
+  // the window rule on the time as the switch holds it, modulo 2^64
+  static function longint unsigned wrap_position(longint ns);
+    return 64'(ns) % WrapCycleNs;
+  endfunction
+
+  function void rc_shots(int stream, longint first, int offsets[$], bit policed[$]);
+    foreach (offsets[i])
+    shots.push_back(hg_host_shot_t'{
+        first + offsets[i],
+        stream,
+        policed[i] ? ReasonRcPoliced : ReasonForwarded,
+        $sformatf("RC stream %0d frame %0d, %0d cycles from the wrap", stream, i,
+                  first + offsets[i] - cycle_at(0))
+    });
+  endfunction
+
+  function void tt_shot(longint arrival, int stream, int unsigned open, int unsigned close,
+                        string where);
+    longint unsigned position = wrap_position(signed_ns(arrival));
+    shots.push_back(hg_host_shot_t'{
+        arrival,
+        stream,
+        position >= open && position <= close ? ReasonForwarded : ReasonTtWindow,
+        $sformatf("TT stream %0d %s, %0d ns into its cycle", stream, where, position)
+    });
+  endfunction
+
+  // TIME_CYCLE_NUM and TIME_CYCLE_NS of the latched time, floor(t / L) modulo 2^32 and t mod L
+  task check_position(string what);
+    bit [31:0] low;
+    bit [31:0] high;
+    bit [31:0] number;
+    bit [31:0] position;
+    bit [63:0] held;
+    env.bus.read(RegTimeNsLo, low);
+    env.bus.read(RegTimeNsHi, high);
+    env.bus.read(RegTimeCycleNum, number);
+    env.bus.read(RegTimeCycleNs, position);
+    held = {high, low};
+    position_checks++;
+    if (number != 32'(held / WrapCycleNs) || position[29:0] != 30'(held % WrapCycleNs))
+      tb_error($sformatf("%s: time %0d ns reads cycle %0d at %0d ns, expected cycle %0d at %0d ns",
+                         what, held, number, position[29:0], 32'(held / WrapCycleNs),
+                         held % WrapCycleNs));
+  endtask
+
+  // Frames cut by an idle or a start character 0 to 8 bytes after the SFD, started on lane 0
+  // and on lane 4, each followed by a good frame on its port. Port k takes the cuts after
+  // k bytes, and port 0 those after 8 as well, so the CODE row of each port shows one length.
+  // A cut on lane 0 or 4 puts the start character where a new frame could begin, which must
+  // not start one.
+  task check_short_cuts();
+    for (int cut = 0; cut <= 8; cut++)
+    for (int lane = 0; lane <= 4; lane += 4)
+    for (int kind = 0; kind < 2; kind++) begin
+      int port = cut % 8;
+      int stream = 100 + (port + 3) % 8;
+      hg_frame frame = env.make_frame(stream_mac(stream), port, 100);
+      frame.code_error_at = cut;
+      frame.code_char = kind == 0 ? 8'h07 : 8'hfb;
+      frame.force_lane = lane;
+      env.drivers[port].send(frame);
+      plan(frame, ReasonCode, $sformatf("port %0d, %s %0d bytes after an SFD of a lane-%0d start",
+                                        port, kind == 0 ? "idle" : "start", cut, lane));
+      good_frame(port, stream, 60);
+    end
+    while (!env.drivers_idle()) #(100000.0);
+  endtask
+
+  // The time is set 30 us below 2^64 into a 100,000 ns cluster cycle, which does not divide
+  // 2^64, so the last cycle before the wrap is 51,616 ns long. RC streams from the host keep
+  // 23-cycle multiples around the wrap, and one RC link stream spans the set and the wrap.
+  task check_wrap(output hg_frame before_wrap, output hg_frame last);
+    int tt_streams[7] = '{356, 357, 359, 360, 358, 354, 355};
+    int unsigned opens[7] = '{4000, 10000, 0, 0, 60000, 30000, 36000};
+    int unsigned closes[7] = '{8000, 12000, 3000, 3000, 99990, 34000, 40000};
+    int unsigned entries[7] = '{15000, 16000, 17000, 18000, 20000, 42000, 47000};
+    bit [63:0] value = 64'(-WrapSetBelowNs);
+    bit [95:0] old_time;
+    bit [95:0] shift;
+    longint reference;
+    longint wrap;
+    longint last_start;
+    real first_ns;
+    real shift_ns;
+    real before_ns;
+    real start_ns;
+    realtime sampled;
+
+    rc_stream(350, ClassRc0, 2000, 0, 9216, 9'h008);
+    rc_stream(351, ClassRc1, 1000, 1000, 9216, 9'h008);
+    rc_stream(352, ClassRc0, 520, 2000, 9216, 9'h008);
+    rc_stream(353, ClassRc1, 20000, 0, 9216, 9'h008);
+    foreach (tt_streams[k]) begin
+      sched.add_tt_stream(0, tt_streams[k], 9'h004, 200, opens[k], closes[k],
+                          stream_mac(tt_streams[k]));
+      tt.tables[0][2].push_back('{offset: entries[k], stream: tt_streams[k], next_cycle: 1'b0});
+    end
+    sched.load_tables(0);
+    sched.validate_and_compare(0);
+
+    // link stream 353 before the set, in continuous time
+    first_ns = sched.now_ns() + 3000.0;
+    void'(link_at(5, 353, 60, first_ns, ReasonForwarded, "RC stream 353 before the set"));
+    cases.wait_ns(first_ns + 7000.0);
+
+    // the set, followed in the exact clock and in continuous time
+    reference = clock.now();
+    old_time = clock.time_at(reference);
+    env.bus.write(RegTimeSetLo, value[31:0]);
+    env.bus.write(RegTimeSetHi, value[63:32]);
+    #(20.0 * env.model.core_period);
+    sampled = $realtime;
+    before_ns = env.model.ns_at(sampled);
+    env.api.calibrate_time();
+    clock.calibrate();
+    shift = clock.time_at(reference) - old_time;
+    shift_ns = real'(longint'(64'(shift >> 32))) + real'(shift[31:0]) / 4294967296.0;
+    env.model.set_shift_ns += shift_ns;
+    tt.moved(env.model.ns_at(sampled) - before_ns);
+
+    // the cycle position is worked out again for up to 80 core cycles after the set
+    #(100.0 * env.model.core_period);
+    check_position("after the set");
+
+    start_ns = sched.now_ns() + 1000.0;
+    if (start_ns > -real'(WrapSetBelowNs) + 6000.0)
+      tb_error($sformatf("the set took until %.0f ns", start_ns));
+    sched.start(0, start_ns);
+
+    // link stream 353 after the set, 17 and 21 us after its first frame, then 1 us either
+    // side of its next arrival past the wrap
+    void'(link_at(5, 353, 60, first_ns + shift_ns + 17000.0, ReasonRcPoliced,
+                  "RC stream 353 17 us after its first frame, across the set"));
+    void'(link_at(5, 353, 60, first_ns + shift_ns + 21000.0, ReasonForwarded,
+                  "RC stream 353 21 us after its first frame, across the set"));
+    void'(link_at(5, 353, 60, first_ns + shift_ns + 40000.0, ReasonRcPoliced,
+                  "RC stream 353 19 us after its last conforming frame, across the wrap"));
+    void'(link_at(5, 353, 60, first_ns + shift_ns + 42000.0, ReasonForwarded,
+                  "RC stream 353 21 us after its last conforming frame, across the wrap"));
+
+    // TT windows on the short cycle before the wrap, at the wrap and after it
+    wrap = cycle_at(0);
+    last_start = -longint'(tt.wrap_length());
+    tt_shot(cycle_at(last_start + 30000) - 1, 354, 30000, 34000, "one cycle before its window");
+    tt_shot(cycle_at(last_start + 34001) - 1, 354, 30000, 34000, "in the last cycle of its window");
+    tt_shot(cycle_at(last_start + 36000), 355, 36000, 40000, "in the first cycle of its window");
+    tt_shot(cycle_at(last_start + 40001), 355, 36000, 40000, "one cycle after its window");
+    tt_shot(wrap - 9, 358, 60000, 99990, "nine cycles before the wrap");
+    tt_shot(wrap, 359, 0, 3000, "in the first cycle after the wrap");
+    tt_shot(cycle_at(4000) - 1, 356, 4000, 8000, "one cycle before its window");
+    tt_shot(cycle_at(8001) - 1, 356, 4000, 8000, "in the last cycle of its window");
+    tt_shot(cycle_at(10000), 357, 10000, 12000, "in the first cycle of its window");
+    tt_shot(cycle_at(12001), 357, 10000, 12000, "one cycle after its window");
+    void'(link_at(6, 359, 60, -60.0, ReasonTtWindow,
+                  "TT stream 359 from a link about 50 ns before the wrap"));
+    void'(link_at(7, 360, 60, 40.0, ReasonForwarded,
+                  "TT stream 360 from a link about 50 ns after the wrap"));
+
+    // RC streams at and one cycle below their edges, with the wrap between frames
+    rc_shots(350, wrap - 2000, '{0, 1150, 2300, 3449, 3473}, '{0, 0, 0, 1, 0});
+    rc_shots(351, wrap - 770, '{0, 23, 46, 575, 1149, 1173}, '{0, 0, 1, 0, 1, 0});
+    rc_shots(352, wrap - 150, '{0, 23, 46, 69, 92, 344, 368}, '{0, 0, 0, 0, 0, 1, 0});
+
+    shots.sort(shot) with (shot.arrival);
+    foreach (shots[i]) begin
+      hg_frame frame = host_at(shots[i].stream, 60, transfer_for(shots[i].arrival),
+                               shots[i].reason, shots[i].what);
+      if (signed_ns(shots[i].arrival) < -10000) before_wrap = frame;
+      last = frame;
+    end
+
+    // the schedule seeks again at the wrap
+    check_host_arrival(before_wrap, "last host frame before the wrap");
+    cases.wait_ns(-3000.0);
+    tt.advance_all(sched.now_ns());
+    cases.wait_ns(1000.0);
+    tt.seek(200.0);
+    check_position("after the wrap");
+    check_host_arrival(last, "last host frame after the wrap");
+    sched.stop(60000.0);
+  endtask
+
+  task run_wrap_short_cut();
+    int streams[$] = '{100, 101, 102, 103, 104, 105, 106, 107, 350, 351, 352, 353, 354, 355, 356,
+                       357, 358, 359, 360};
+    hg_frame before_wrap;
+    hg_frame last;
+    cases.setup(WrapCycleNs);
+    clock.calibrate();
+    env.model.exact_clock = clock;
+    tests.add_port_streams();
+
+    check_short_cuts();
+    check_wrap(before_wrap, last);
+
+    cases.stop_feeds();
+    cases.finish(streams);
+    tests.check_link_errors();
+    check_placement();
+    check_plan();
+    tests.results = $sformatf(
+        {
+          "%0d planned frames: %0d cut 0 to 8 bytes after the SFD (CODE), %0d RC policed, ",
+          "%0d TT outside their windows, %0d forwarded, TT sent on port 2 %0d, ",
+          "%0d host arrival times and %0d cycle positions read"
+        },
+        planned.size(),
+        planned_count(ReasonCode),
+        planned_count(ReasonRcPoliced),
+        planned_count(ReasonTtWindow),
+        planned_count(ReasonForwarded),
+        tt.launched[2],
+        arrival_checks,
+        position_checks
     );
   endtask
 endclass

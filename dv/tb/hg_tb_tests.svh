@@ -2342,7 +2342,7 @@ class hg_test_runner;
         hg_limit_tests limits = new(tests);
         limits.run(name);
       end
-      "policing_edges", "mac_start_in_frame": begin
+      "policing_edges", "mac_start_in_frame", "policing_wrap_short_cut": begin
         hg_policing_tests policing = new(tests);
         policing.run(name);
       end
