@@ -2354,6 +2354,10 @@ class hg_test_runner;
         hg_queue_tests queues = new(tests);
         queues.run(name);
       end
+      "table_status_cycles": begin
+        hg_status_tests status = new(tests);
+        status.run_table_status_cycles();
+      end
       default: tb_error($sformatf("unknown test %s", name));
     endcase
     report(name, tests);
