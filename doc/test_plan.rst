@@ -985,36 +985,38 @@ own checks.
        write is performed in a known cycle s, and ``irq_o`` is sampled in
        every cycle from s - 4 to s + 64. In each trial one read of
        ``IRQ_STATUS``, ``TBL_STATUS``, ``STATUS`` or ``TBL_RES_CTRL`` is
-       placed in a single cycle, from s (s - 3 for the schedule registers) to two cycles
-       past the last event. With the schedule stopped the writes are a
-       ``STREAM_WRITE``, a ``STREAM_READ``, an ``INSERT`` of a new and of a
-       present key, a ``DELETE`` and a ``LOOKUP`` of a present and of a
+       placed in a single cycle, from s (s - 3 for the schedule registers) to
+       two cycles past the last event. With the schedule stopped the writes
+       are a ``STREAM_WRITE``, a ``STREAM_READ``, an ``INSERT`` of a new and
+       of a present key, a ``DELETE`` and a ``LOOKUP`` of a present and of a
        missing key, the codes 5 to 7 and a ``LOOKUP`` performed in s + 2
-       behind a ``STREAM_WRITE``. With the schedule started on bank 0 they are
-       a ``STREAM_WRITE`` to the active and to the shadow bank and the refused
-       ``BE_RATE``, ``BE_BURST``, entry and ``TABLE_LENGTH`` writes of the
-       active bank. A command that completes must read ``BUSY`` and
-       ``STATUS.TBL_BUSY`` from s + 1 up to its completion and, from the read in which ``BUSY`` is 0 on, its
-       status code, its stream where the specification names one
-       (``LOOKUP`` and ``LOCKED``), ``TBL_DONE`` and, for ``STREAM_READ``, the
-       record in ``TBL_RES_CTRL``. Until then the values of the command
-       before it must stay. A performed ``STREAM_WRITE`` must complete in
-       s + 3. The specification gives no completion cycle for the other
-       commands and for a ``STREAM_WRITE`` refused as ``LOCKED``, so any cycle
-       from s to s + 60 is accepted and the one found is reported.
-       ``WRITE_REFUSED`` of a ``LOCKED`` write may be set at the lock check in
-       s or with the completion. It must be set in s for ``BE_RATE`` and
-       ``BE_BURST``, and from s - 2, when the schedule block takes the write,
-       to s for the entry and ``TABLE_LENGTH`` writes. The refused codes and
-       the ``LOOKUP`` refused as busy must change neither register. With the
-       traced bit alone enabled, ``irq_o`` must rise two cycles after the
-       event that the reads find. Clears of each bit are then performed one
-       cycle before, in and one cycle after the cycle that sets it, with the
-       bit clear and set beforehand, and the bit must stay set when the clear
-       meets the event. A clear cannot be performed before s + 2, so clears
-       that would fall earlier are counted and not run. The locked record
-       and registers must be unchanged, and every counter is compared with
-       the model.
+       behind a ``STREAM_WRITE``. With the schedule started on bank 0 they
+       are a ``STREAM_WRITE`` to the active and to the shadow bank and the
+       refused ``BE_RATE``, ``BE_BURST``, entry and ``TABLE_LENGTH`` writes
+       of the active bank. A command that completes must read ``BUSY`` and
+       ``STATUS.TBL_BUSY`` from s + 1 up to its completion. From the read in
+       which ``BUSY`` is 0 on, it must read its status code, its stream where
+       the specification names one (``LOOKUP`` and ``LOCKED``), ``TBL_DONE``
+       and, for ``STREAM_READ``, the record in ``TBL_RES_CTRL``. Until then
+       the values of the command before it must stay. A performed
+       ``STREAM_WRITE`` must complete in s + 3. The specification gives no
+       completion cycle for the other commands and for a ``STREAM_WRITE``
+       refused as ``LOCKED``, so any cycle from s to s + 60 is accepted and
+       the one found is reported. ``WRITE_REFUSED`` of a ``LOCKED`` write may
+       be set at the lock check in s or with the completion. It must be set
+       in s for ``BE_RATE`` and ``BE_BURST``, and from s - 2, when the
+       schedule block takes the write, to s for the entry and
+       ``TABLE_LENGTH`` writes. The codes 5 to 7 must set no status bit and
+       change no field of ``TBL_STATUS``, and the ``LOOKUP`` refused as busy
+       must leave the completion of the ``STREAM_WRITE`` as it is alone. With
+       the traced bit alone enabled, ``irq_o`` must rise two cycles after the
+       event that the reads find. Clears of each bit are
+       then performed one cycle before, in and one cycle after the cycle that
+       sets it, with the bit clear and set beforehand, and the bit must stay
+       set when the clear meets the event. A clear cannot be performed before
+       s + 2, so clears that would fall earlier are counted and not run. The
+       locked record and registers must be unchanged, and every counter is
+       compared with the model.
 
 Unit testbenches and proofs
 ---------------------------
