@@ -706,8 +706,10 @@ and medium for a missed budget or target.
      - Top-level tests ``irq_ecc_logs`` (its ``TBL_DONE`` part, read set from
        s + 4, and the six clear races), ``register_access``, ``registers``,
        ``counter_snapshot`` and ``stream_update``, and the reconfiguration
-       unit testbench (``bank_write`` counts one refusal per locked write,
-       but no test checks the cycle of the bits of a ``LOCKED`` write).
+       unit testbench (``bank_write`` counts one refusal per locked write).
+       ``table_status_cycles`` first reads ``TBL_DONE``, ``WRITE_REFUSED``
+       and the code of a ``LOCKED`` write in s + 1, and ``TBL_DONE`` of a
+       performed ``STREAM_WRITE`` in s + 4 with the fall of ``BUSY``.
        ``make synth-unit UNIT=hg_mgmt``: setup +475.8 ps at the slow corner
        and hold +11.3 ps at the fast corner after pre-placement buffering,
        with +891.8 ps on the worst path into ``TBL_DONE``.
