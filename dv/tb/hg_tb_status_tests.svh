@@ -1,5 +1,6 @@
 localparam bit [31:0] IrqWriteRefusedBit = 32'(1 << IrqWriteRefused);
 localparam int StatusSpan = 64;
+// the next write is performed no earlier than s + 2, after the response of s
 localparam int StatusWriteGap = 2;
 localparam int StatusRecordStream = 4003;
 localparam int StatusPresentStream = 4010;
@@ -220,11 +221,9 @@ class hg_status_tests;
     rules.expect_read(RegIrqStatus, irq_bit, "IRQ_STATUS set before the trial", irq_bit);
   endtask
 
-  // The case's write performed in s with its second write, a clear of
-  // clear_bit in s + clear_offset when it is not negative, a read of
-  // probe_address in s + probe_offset when the address is not zero, and irq_o
-  // sampled from s - 4 to s + StatusSpan. rise is the first offset with irq_o
-  // high, StatusSpan + 1 when it stays low.
+  // the case's writes from s, a clear in s + clear_offset unless negative, a
+  // read of probe_address in s + probe_offset unless the address is zero, and
+  // irq_o from s - 4 to s + StatusSpan; rise is StatusSpan + 1 when it stays low
   task trial(hg_status_case_t item, bit [31:0] enable, bit preset, bit [15:0] probe_address,
              int probe_offset, int clear_offset, output hg_status_trial_t result);
     bit [15:0] addresses[$];
