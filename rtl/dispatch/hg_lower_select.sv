@@ -91,6 +91,31 @@ module hg_lower_select
     end
   end
 
+  // After a pop the head stays hidden for HEAD_FETCH_CYCLES while the queue
+  // manager reads and decodes the next link word and the head register takes
+  // it. Only a head that is still invalid afterwards means an empty queue, so
+  // a queue in that window is treated as holding a frame.
+  logic [HG_QUEUES-1:0][1:0] refill_q;
+  logic [HG_QUEUES-1:0]      fetching;
+
+  for (genvar q = 0; q < HG_QUEUES; q++) begin : g_fetching
+    assign fetching[q] = refill_q[q] != '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refill_q <= '0;
+    end else begin
+      for (int q = 0; q < HG_QUEUES; q++) begin
+        if (deq_valid_o && deq_queue_o == hg_queue_t'(q)) begin
+          refill_q[q] <= 2'(HEAD_FETCH_CYCLES);
+        end else if (refill_q[q] != '0) begin
+          refill_q[q] <= refill_q[q] - 1'b1;
+        end
+      end
+    end
+  end
+
   // heads that fit no usable gap
   logic      [HG_QUEUES-1:0] over;
   logic                      drop_valid;
@@ -111,16 +136,20 @@ module hg_lower_select
     end
   end
 
-  // strict priority
+  // Strict priority. A queue whose next head is still being fetched holds
+  // back every class below it, or a lower frame would pass a queued one.
+  logic      strict_busy;
   logic      strict_valid;
   hg_queue_t strict_queue;
 
   always_comb begin
+    strict_busy  = 1'b0;
     strict_valid = 1'b0;
     strict_queue = '0;
     for (int i = 5; i >= 0; i--) begin
-      if (head_q[STRICT_ORDER[i]].valid) begin
-        strict_valid = 1'b1;
+      if (head_q[STRICT_ORDER[i]].valid || fetching[STRICT_ORDER[i]]) begin
+        strict_busy  = 1'b1;
+        strict_valid = head_q[STRICT_ORDER[i]].valid;
         strict_queue = STRICT_ORDER[i];
       end
     end
@@ -139,7 +168,6 @@ module hg_lower_select
   hg_qhead_t                      turn_head;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                           drr_ready;
-  logic      [1:0][          1:0] refill_q;
   logic      [1:0]                refilling;
 
   for (genvar q = 0; q < 2; q++) begin : g_quantum
@@ -147,7 +175,7 @@ module hg_lower_select
   end
 
   assign turn_head = head_q[hg_queue_t'(turn_q)];
-  assign drr_ready = !strict_valid && turn_head.valid && !fresh_q
+  assign drr_ready = !strict_busy && turn_head.valid && !fresh_q
                   && deficit_q[turn_q] >= DEFICIT_W'(turn_head.length);
 
   // selection, guard and commit
@@ -164,7 +192,7 @@ module hg_lower_select
   logic      drop_taken;
 
   assign pick_valid = strict_valid || drr_ready;
-  assign pick_queue = strict_valid ? strict_queue : hg_queue_t'(turn_q);
+  assign pick_queue = strict_busy ? strict_queue : hg_queue_t'(turn_q);
   assign pick = head_q[pick_queue];
   assign drop = head_q[drop_queue];
   assign pick_fits = commit_ready_i && $signed({2'b00, pick.length}) <= limit_i;
@@ -205,13 +233,11 @@ module hg_lower_select
   assign commit_launch_o = pick.is_sync || floor_i;
   assign commit_length_o = pick.length;
 
-  // After a pop the head stays hidden for HEAD_FETCH_CYCLES while the queue
-  // manager reads and decodes the next link word and the head register takes
-  // it. The turn and the deficit are held through that window, because only
-  // a head that is still invalid afterwards means an empty queue. A head
-  // about to be dropped for its gap holds them too.
+  // The turn and the deficit are held while a head is being fetched, and
+  // while one is about to be dropped for its gap. A head that a push made
+  // valid inside the fetch window can still be sent, and it is charged.
   for (genvar q = 0; q < 2; q++) begin : g_refill
-    assign refilling[q] = refill_q[q] != '0 || over[q];
+    assign refilling[q] = fetching[q] || over[q];
   end
 
   always_comb begin
@@ -219,15 +245,15 @@ module hg_lower_select
     fresh_d   = fresh_q;
     deficit_d = deficit_q;
 
-    if (!strict_valid && !refilling[turn_q]) begin
+    if (commit && !strict_busy) begin
+      deficit_d[turn_q] = deficit_q[turn_q] - DEFICIT_W'(turn_head.length);
+    end else if (!strict_busy && !refilling[turn_q]) begin
       if (!turn_head.valid) begin
         turn_d  = !turn_q;
         fresh_d = 1'b1;
       end else if (fresh_q) begin
         deficit_d[turn_q] = deficit_q[turn_q] + quantum[turn_q];
         fresh_d           = 1'b0;
-      end else if (commit) begin
-        deficit_d[turn_q] = deficit_q[turn_q] - DEFICIT_W'(turn_head.length);
       end else if (!drr_ready) begin
         turn_d  = !turn_q;
         fresh_d = 1'b1;
@@ -245,19 +271,10 @@ module hg_lower_select
       turn_q    <= 1'b1;
       fresh_q   <= 1'b1;
       deficit_q <= '0;
-      refill_q  <= '0;
     end else begin
       turn_q    <= turn_d;
       fresh_q   <= fresh_d;
       deficit_q <= deficit_d;
-
-      for (int q = 0; q < 2; q++) begin
-        if (deq_valid_o && deq_queue_o == hg_queue_t'(q)) begin
-          refill_q[q] <= 2'(HEAD_FETCH_CYCLES);
-        end else if (refill_q[q] != '0) begin
-          refill_q[q] <= refill_q[q] - 1'b1;
-        end
-      end
     end
   end
 
@@ -282,5 +299,7 @@ module hg_lower_select
                 deficit_q[0] <= DEFICIT_LIMIT && deficit_q[1] <= DEFICIT_LIMIT)
   `HG_INVARIANT(a_drr_turn_sync, clk_i, rst_ni,
                 !(commit && !strict_valid) || pick_queue == hg_queue_t'(turn_q))
+  `HG_INVARIANT(a_drr_not_past_fetch, clk_i, rst_ni,
+                !(commit && !strict_valid) || fetching[HG_QUEUES-1:2] == '0)
 
 endmodule
