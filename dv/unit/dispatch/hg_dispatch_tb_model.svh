@@ -174,6 +174,7 @@ typedef struct {
   int unsigned handle;
   int unsigned length;
   bit          sync;
+  longint      queued_at;
 } lower_t;
 
 lower_t lower_q[HG_QUEUES][$];
@@ -238,6 +239,26 @@ function automatic void check_guard(longint start, longint stop);
       if (at_ns >= start_limit_ns && start < at_ns && stop + GUARD_NS > at_ns) begin
         error($sformatf("lower frame %0d to %0d meets the entry at %0d", start, stop, at_ns));
       end
+    end
+  end
+endfunction
+
+// RC0, RC1, BE5 to BE2, then BE1 and BE0 at one level
+function automatic int unsigned priority_level(int unsigned queue);
+  if (queue == int'(HG_TC_RC0)) return 0;
+  if (queue == int'(HG_TC_RC1)) return 1;
+  if (queue >= int'(HG_TC_BE2)) return int'(HG_TC_BE5) + 2 - queue;
+  return 6;
+endfunction
+
+// A frame queued three cycles ago has reached the selector's head register,
+// so no lower class may be taken past it.
+function automatic void check_strict(int unsigned queue);
+  for (int unsigned q = 0; q < HG_QUEUES; q++) begin
+    if (priority_level(q) >= priority_level(queue) || lower_q[q].size() == 0) continue;
+    if ($time - lower_q[q][0].queued_at >= 6) begin
+      error($sformatf("class %0d taken while queue %0d holds %0d frames", queue, q,
+                      lower_q[q].size()));
     end
   end
 endfunction
@@ -317,6 +338,7 @@ always @(posedge clk) begin
       end else begin
         lower_count++;
         if (fetch.launch_valid) lower_sync_count++;
+        check_strict(int'(fetch.tclass));
         if (position_lost_q) error($sformatf("lower-class frame committed at %0d with the position invalid", now));
         check_guard(start, stop);
       end
@@ -336,6 +358,7 @@ always @(posedge clk) begin
         frame.length = $urandom_range(lower_max_len, lower_min_len);
         if ($urandom_range(99) < jumbo_percent) frame.length = $urandom_range(9212, 4000);
         frame.sync = q >= int'(HG_TC_RC0) && $urandom_range(3) == 0;
+        frame.queued_at = $time;
         next_handle = (next_handle + 1) % 8192;
         lower_q[q].push_back(frame);
       end
