@@ -687,3 +687,29 @@ and medium for a missed budget or target.
        a burst raised and the rate changed on a part-used bucket),
        ``policing_edges``, ``admission_limits``, ``be_rate`` and the policer
        unit testbench in both configurations.
+   * - R7-15
+     - After every pop the lower-class selector sees the queue's head as
+       invalid for three cycles while the next link word is fetched. The
+       turn and the deficit were held in that window only for BE1 and BE0,
+       so a strict-priority queue fetching its next head looked empty. While
+       BE2 held the port, the round robin passed its turn and added quanta
+       in those windows until each head fitted its deficit, and once BE2 was
+       empty the first BE0 turn sent a 301-byte frame on a 300-byte quantum
+       (``class_wait_drr``). A gap drop
+       is not followed by the projection's settling time, so two cycles
+       after a BE3 head was dropped a BE0 frame could be committed ahead of
+       the next BE3 frame.
+     - medium
+     - The selector counts the fetch window of every queue. A strict-priority
+       queue in its window holds back every class below it, and the round
+       robin keeps its turn and deficit while any strict-priority queue is
+       in its window. A round robin commit is charged even when it falls in
+       the queue's own window, which a push to a queue emptied by a drop can
+       cause. Lower classes now wait up to three cycles after the last
+       frame of a strict-priority queue has left.
+     - Assertion ``a_drr_not_past_fetch``, top-level tests
+       ``class_wait_drr`` (the exact round robin order), ``class_order``,
+       ``throughput_mix``, ``forwarding`` and ``tt_guard``, and the dispatch
+       unit testbench in both configurations, whose strict order check fails
+       ``gap_drop`` without the fix. ``make formal-overlap-prove``,
+       ``formal-overlap-bmc`` and ``formal-overlap-invariants`` pass.

@@ -1015,7 +1015,11 @@ Unit testbenches and proofs
        to the other bank, the scrub sweep and entries 1 us apart that find no
        frame. The production size runs a full table with entries 1 us apart.
        Every entry's outcome, handle and launch time is checked against the
-       model, and no lower-class frame may meet an entry.
+       model, and no lower-class frame may meet an entry. No lower-class
+       frame may be taken while a queue of a higher class holds a frame
+       queued three or more cycles earlier. In ``gap_drop`` the port can take
+       a BE0 frame two cycles after a BE3 head was dropped, while the next
+       BE3 head is still being fetched.
    * - ``dv/unit/reconfig``
      - The reconfiguration controller, validator and schedule registers with
        the eight dispatch tables and a stream table model, at 64 streams and
