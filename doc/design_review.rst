@@ -766,3 +766,19 @@ and medium for a missed budget or target.
        per port (0 to 4 bytes, lanes 0 and 4, cut by idle and by start) and a
        model that gives them no bytes, passed its counter checks, and with
        the old receiver every port's ``CODE`` row held 10 bytes too many.
+   * - R7-18
+     - The specification had every port handle the first transfer once the
+       core is ready. A frame on every port after a core reset, with its
+       start character sampled at the first receive edge after the first bus
+       transfer, was counted as ``RX_DROPPED`` on 6 of 8 ports whenever that
+       edge came up to about 4.4 ns after the transfer. The ready state
+       reaches each receive domain through a two-stage synchronizer, and the
+       receiver decides on a lane-0 start one edge after sampling it.
+     - high
+     - None in the RTL. Sending the ready state ahead of ``STATUS.READY``
+       would lengthen initialization by a number of core cycles that depends
+       on the ratio of the clocks. The specification states the bound in
+       receive edges after the core edge at which ``STATUS.READY`` is set,
+       for starts on lane 0 and lane 4 (Clocks, resets and initialization).
+     - Top-level test ``reset_first_access``, a known failure until its
+       frames are placed by the rule.

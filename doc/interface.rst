@@ -146,6 +146,36 @@ initializing. The first transfer in the first cycle after a reset ends is
 handled normally, once the core is ready. The status register's ready bit
 (see the register map) reports the end of initialization.
 
+The XGMII receivers are the exception, because each receive domain takes the
+ready state of the core through a two-stage synchronizer. The receive edges
+are counted from the core clock edge at which ``STATUS.READY`` is set, which
+is the edge after which the AXI4-Lite ready outputs are first high. Edge 1 is
+the first rising edge of the port's receive clock after that core edge. What
+happens to a frame depends on the edge at which the word that holds its start
+character is sampled:
+
+.. list-table:: Frames at the end of initialization
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Start character
+     - Counted as ``RX_DROPPED``
+     - Dropped or handled normally
+     - Handled normally
+   * - Lane 0
+     - Edge 1 or earlier
+     - Edge 2
+     - Edge 3 or later
+   * - Lane 4
+     - Before edge 1
+     - Edge 1
+     - Edge 2 or later
+
+The rule counts edges, so it holds at every receive clock frequency within
+its tolerance. In a zero-delay simulation the first synchronizer stage takes
+the ready state at edge 1, and the frames of the middle column are handled
+normally.
+
 XGMII receive
 -------------
 
