@@ -780,5 +780,26 @@ and medium for a missed budget or target.
        on the ratio of the clocks. The specification states the bound in
        receive edges after the core edge at which ``STATUS.READY`` is set,
        for starts on lane 0 and lane 4 (Clocks, resets and initialization).
-     - Top-level test ``reset_first_access``, a known failure until its
-       frames are placed by the rule.
+     - Unit testbench ``unit-mac`` (configuration ``ready``, 400 frames on
+       lanes 0 and 4 from two edges before to four edges after the ready
+       edge, receive clock 200 ppm slow, nominal and 200 ppm fast). It
+       checks the zero-delay outcome at every edge and fails when the ready
+       synchronizer has three stages. Top-level test ``reset_first_access``, a
+       known failure until its frames are placed by the rule.
+   * - R7-19
+     - The same sentence had a frame handled normally from the first cycle
+       after a receive reset. The receiver leaves reset two edges after
+       ``rst_rx_ni`` is released, and its receive FIFO takes the link
+       handshake with the core side before it takes words. A lane-0 frame
+       sampled at edge 1 or 2 after the release was lost without a count,
+       and one sampled at edges 3 to 6 was counted as ``RX_DROPPED``. No
+       top-level test starts a frame in those edges.
+     - high
+     - None in the RTL, because the handshake is what keeps a FIFO from
+       taking words while the other side is in reset. The specification
+       states the edges for starts on lane 0 and lane 4 (Clocks, resets and
+       initialization).
+     - Unit testbench ``unit-mac`` (configuration ``ready``, 400 frames on
+       lanes 0 and 4 at edges 1 to 13 after the release of receive resets of
+       one to eight cycles, receive clock 200 ppm slow, nominal and 200 ppm
+       fast).

@@ -1091,7 +1091,15 @@ Unit testbenches and proofs
        the empty flag when four bytes or fewer follow the SFD and its bytes
        less four, and the ingress input must hand on the same status with a
        length of those bytes, 0 for a frame within its FCS. The receive FIFO
-       is left out, so the receiver is never held back.
+       is left out, so the receiver is never held back. A second
+       configuration (``ready``) runs the whole MAC behind the reset
+       synchronizers of the top level, with the core clock at 575 MHz and the
+       receive clock 200 ppm slow, nominal or 200 ppm fast. A ready flag set
+       at a random core edge meets 400 frames on lanes 0 and 4, and receive
+       resets of one to eight cycles meet 400 more at edges 1 to 13 after
+       their release. Each frame must be lost, counted as dropped or taken as
+       the specification gives for a zero-delay simulation (Clocks, resets
+       and initialization).
    * - ``formal/buffer``
      - Cell and reference-count conservation at two ports and 16 cells,
        including a pop and a splice on one list in adjacent cycles (bounded,

@@ -7,18 +7,23 @@ SEED ?= 1
 RUN_FLAGS ?=
 JOBS ?= $(shell nproc)
 
-# the receiver and the ingress input behind it, in design file list order
+# design files in list order: the receiver with the ingress input behind it,
+# and the whole MAC with the reset synchronizers of the top level
 DESIGN_FILES := $(subst $${HG_ROOT},$(HG_ROOT),$(shell cat $(HG_ROOT)/rtl/hg_top.f))
-RTL := $(filter %/rtl/pkg/hg_pkg.sv %/hg_crc32_64.sv %/hg_mac_rx.sv %/hg_ingress_pkg.sv \
+RTL_rx := $(filter %/rtl/pkg/hg_pkg.sv %/hg_crc32_64.sv %/hg_mac_rx.sv %/hg_ingress_pkg.sv \
 	%/hg_ingress_input.sv,$(DESIGN_FILES))
-TB := $(CURDIR)/hg_mac_rx_tb.sv
+RTL_ready := $(filter %/rtl/pkg/hg_pkg.sv %/hg_ram_2clk.sv %/hg_sync_cell.sv %/hg_reset_sync.sv \
+	%/hg_cycle_counter.sv %/hg_crc32_64.sv %/hg_async_link.sv %/hg_async_fifo.sv \
+	%/hg_pulse_sync.sv %/hg_mac_rx.sv %/hg_mac_tx.sv %/hg_mac.sv,$(DESIGN_FILES))
+TOP_rx := hg_mac_rx_tb
+TOP_ready := hg_mac_ready_tb
 
 # random initial state for every flop
-FLAGS := --main --exe --timing --assert -O2 --x-assign unique --x-initial unique \
-	-Wno-fatal -Wno-lint -Wno-style --top-module hg_mac_rx_tb -j $(JOBS) \
+FLAGS = --main --exe --timing --assert -O2 --x-assign unique --x-initial unique \
+	-Wno-fatal -Wno-lint -Wno-style --top-module $(TOP_$*) --prefix Vtb -j $(JOBS) \
 	+incdir+$(HG_ROOT)/rtl/include
 
-CONFIGS := rx
+CONFIGS := rx ready
 
 .PHONY: all build clean $(CONFIGS)
 
@@ -38,10 +43,10 @@ all: $(CONFIGS)
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0
 
-build: $(foreach config,$(CONFIGS),$(BUILD)/$(config)/Vhg_mac_rx_tb)
+build: $(foreach config,$(CONFIGS),$(BUILD)/$(config)/Vtb)
 
-$(CONFIGS): %: $(BUILD)/%/Vhg_mac_rx_tb
-	@cd $(BUILD) && $(BUILD)/$*/Vhg_mac_rx_tb +verilator+seed+$(SEED) $(RUN_FLAGS) +verilator+rand+reset+2 \
+$(CONFIGS): %: $(BUILD)/%/Vtb
+	@cd $(BUILD) && $(BUILD)/$*/Vtb +verilator+seed+$(SEED) $(RUN_FLAGS) +verilator+rand+reset+2 \
 		+seed=$(SEED) > $*.log 2>&1; \
 		grep -E '^(PASS|FAIL|\[|%Error|[0-9]+ passed)' $*.log | head -60 | sed 's/^/$*: /'
 
@@ -50,11 +55,13 @@ $(CONFIGS): %: $(BUILD)/%/Vhg_mac_rx_tb
 relative = $(subst $(HG_ROOT)/,,$(1))
 MAKE_JOBS = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j $(JOBS))
 
-$(BUILD)/%/Vhg_mac_rx_tb: $(RTL) $(TB)
+.SECONDEXPANSION:
+$(BUILD)/%/Vtb: $$(RTL_$$*) $(CURDIR)/$$(TOP_$$*).sv
 	@mkdir -p $(BUILD)/$*
-	cd $(HG_ROOT) && verilator $(call relative,$(FLAGS)) -Mdir $(BUILD)/$* $(call relative,$(RTL) $(TB)) \
+	cd $(HG_ROOT) && verilator $(call relative,$(FLAGS)) -Mdir $(BUILD)/$* \
+		$(call relative,$(RTL_$*) $(CURDIR)/$(TOP_$*).sv) \
 		> $(BUILD)/$*/build.log 2>&1 || (tail -30 $(BUILD)/$*/build.log; exit 1)
-	$(MAKE) --no-print-directory $(MAKE_JOBS) -C $(BUILD)/$* -f Vhg_mac_rx_tb.mk >> $(BUILD)/$*/build.log 2>&1 \
+	$(MAKE) --no-print-directory $(MAKE_JOBS) -C $(BUILD)/$* -f Vtb.mk >> $(BUILD)/$*/build.log 2>&1 \
 		|| (tail -30 $(BUILD)/$*/build.log; exit 1)
 
 clean:
