@@ -188,7 +188,8 @@ character is sampled:
      - Edge 7 or later
 
 A frame whose start character is sampled at edge 1 or 2 after a receive reset
-is lost without being counted. The rule counts edges, so it holds at every
+is lost without being counted, as are frames that arrive during the core reset
+itself. The rule counts edges, so it holds at every
 receive clock frequency within its tolerance. The receive reset rows assume
 the core clock at 575 MHz, because the link handshake crosses into the core
 domain and back. In a zero-delay simulation the synchronizers take a new
