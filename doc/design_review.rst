@@ -794,3 +794,40 @@ and medium for a missed budget or target.
        unit testbench in both configurations, whose strict order check fails
        ``gap_drop`` without the fix. ``make formal-overlap-prove``,
        ``formal-overlap-bmc`` and ``formal-overlap-invariants`` pass.
+   * - R7-19
+     - The specification had every port handle the first transfer once the
+       core is ready. A frame on every port after a core reset, with its
+       start character sampled at the first receive edge after the first bus
+       transfer, was counted as ``RX_DROPPED`` on 6 of 8 ports whenever that
+       edge came up to about 4.4 ns after the transfer. The ready state
+       reaches each receive domain through a two-stage synchronizer, and the
+       receiver decides on a lane-0 start one edge after sampling it.
+     - high
+     - None in the RTL. Sending the ready state ahead of ``STATUS.READY``
+       would lengthen initialization by a number of core cycles that depends
+       on the ratio of the clocks. The specification states the bound in
+       receive edges after the core edge at which ``STATUS.READY`` is set,
+       for starts on lane 0 and lane 4 (Clocks, resets and initialization).
+     - Unit testbench ``unit-mac`` (configuration ``ready``, 400 frames on
+       lanes 0 and 4 from two edges before to four edges after the ready
+       edge, receive clock 200 ppm slow, nominal and 200 ppm fast). It
+       checks the zero-delay outcome at every edge and fails when the ready
+       synchronizer has three stages. Top-level test ``reset_first_access``, a
+       known failure until its frames are placed by the rule.
+   * - R7-20
+     - The same sentence had a frame handled normally from the first cycle
+       after a receive reset. The receiver leaves reset two edges after
+       ``rst_rx_ni`` is released, and its receive FIFO takes the link
+       handshake with the core side before it takes words. A lane-0 frame
+       sampled at edge 1 or 2 after the release was lost without a count,
+       and one sampled at edges 3 to 6 was counted as ``RX_DROPPED``. No
+       top-level test starts a frame in those edges.
+     - high
+     - None in the RTL, because the handshake is what keeps a FIFO from
+       taking words while the other side is in reset. The specification
+       states the edges for starts on lane 0 and lane 4 (Clocks, resets and
+       initialization).
+     - Unit testbench ``unit-mac`` (configuration ``ready``, 400 frames on
+       lanes 0 and 4 at edges 1 to 13 after the release of receive resets of
+       one to eight cycles, receive clock 200 ppm slow, nominal and 200 ppm
+       fast).
