@@ -66,6 +66,7 @@ ${HG_ROOT}/rtl/queue/hg_queue_port.sv
 ${HG_ROOT}/rtl/queue/hg_slot_pipeline.sv
 ${HG_ROOT}/rtl/queue/hg_queue_manager.sv
 ${HG_ROOT}/rtl/dispatch/hg_dispatch_table.sv
+${HG_ROOT}/rtl/dispatch/hg_launch_time.sv
 ${HG_ROOT}/rtl/dispatch/hg_table_walker.sv
 ${HG_ROOT}/rtl/dispatch/hg_slot_service.sv
 ${HG_ROOT}/rtl/dispatch/hg_guard_limit.sv
@@ -90,6 +91,7 @@ ${HG_ROOT}/rtl/mgmt/hg_regs_schedule.sv
 ${HG_ROOT}/rtl/reconfig/hg_commit_ctrl.sv
 ${HG_ROOT}/rtl/reconfig/hg_epoch_fanout.sv
 ${HG_ROOT}/rtl/reconfig/hg_entry_check.sv
+${HG_ROOT}/rtl/reconfig/hg_stream_sweep.sv
 ${HG_ROOT}/rtl/reconfig/hg_validator.sv
 ${HG_ROOT}/rtl/reconfig/hg_reconfig.sv
 ${HG_ROOT}/rtl/mgmt/hg_regs_sync.sv

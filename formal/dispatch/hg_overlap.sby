@@ -68,11 +68,11 @@ invariants: smtbmc yices
 cover: btor btormc
 
 [script]
-prove: read_slang --no-synthesis-define -D FORMAL -I rtl/include --top hg_overlap_harness hg_pkg.sv hg_ram_1r1w.sv hg_dispatch_table.sv hg_table_walker.sv hg_slot_service.sv hg_guard_limit.sv hg_wire_projection.sv hg_lower_select.sv hg_dispatch.sv hg_overlap_harness.sv
-bmc: read_slang --no-synthesis-define -D FORMAL -I rtl/include -G ALLOW_STOP=0 --top hg_overlap_harness hg_pkg.sv hg_ram_1r1w.sv hg_dispatch_table.sv hg_table_walker.sv hg_slot_service.sv hg_guard_limit.sv hg_wire_projection.sv hg_lower_select.sv hg_dispatch.sv hg_overlap_harness.sv
-narrow: read_slang --no-synthesis-define -D FORMAL -I rtl/include -G ALLOW_STOP=0 -G NARROW=1 --top hg_overlap_harness hg_pkg.sv hg_ram_1r1w.sv hg_dispatch_table.sv hg_table_walker.sv hg_slot_service.sv hg_guard_limit.sv hg_wire_projection.sv hg_lower_select.sv hg_dispatch.sv hg_overlap_harness.sv
-invariants: read_slang --no-synthesis-define -D FORMAL -I rtl/include -G SPACED_FETCH=1 --top hg_overlap_harness hg_pkg.sv hg_ram_1r1w.sv hg_dispatch_table.sv hg_table_walker.sv hg_slot_service.sv hg_guard_limit.sv hg_wire_projection.sv hg_lower_select.sv hg_dispatch.sv hg_overlap_harness.sv
-cover: read_slang --no-synthesis-define -D FORMAL -I rtl/include -G ALLOW_STOP=0 -G NARROW=1 -G ZERO_TIME=1 --top hg_overlap_harness hg_pkg.sv hg_ram_1r1w.sv hg_dispatch_table.sv hg_table_walker.sv hg_slot_service.sv hg_guard_limit.sv hg_wire_projection.sv hg_lower_select.sv hg_dispatch.sv hg_overlap_harness.sv
+prove: read_slang --no-synthesis-define -D FORMAL -I rtl/include --top hg_overlap_harness hg_pkg.sv hg_ram_1r1w.sv hg_dispatch_table.sv hg_launch_time.sv hg_table_walker.sv hg_slot_service.sv hg_guard_limit.sv hg_wire_projection.sv hg_lower_select.sv hg_dispatch.sv hg_overlap_harness.sv
+bmc: read_slang --no-synthesis-define -D FORMAL -I rtl/include -G ALLOW_STOP=0 --top hg_overlap_harness hg_pkg.sv hg_ram_1r1w.sv hg_dispatch_table.sv hg_launch_time.sv hg_table_walker.sv hg_slot_service.sv hg_guard_limit.sv hg_wire_projection.sv hg_lower_select.sv hg_dispatch.sv hg_overlap_harness.sv
+narrow: read_slang --no-synthesis-define -D FORMAL -I rtl/include -G ALLOW_STOP=0 -G NARROW=1 --top hg_overlap_harness hg_pkg.sv hg_ram_1r1w.sv hg_dispatch_table.sv hg_launch_time.sv hg_table_walker.sv hg_slot_service.sv hg_guard_limit.sv hg_wire_projection.sv hg_lower_select.sv hg_dispatch.sv hg_overlap_harness.sv
+invariants: read_slang --no-synthesis-define -D FORMAL -I rtl/include -G SPACED_FETCH=1 --top hg_overlap_harness hg_pkg.sv hg_ram_1r1w.sv hg_dispatch_table.sv hg_launch_time.sv hg_table_walker.sv hg_slot_service.sv hg_guard_limit.sv hg_wire_projection.sv hg_lower_select.sv hg_dispatch.sv hg_overlap_harness.sv
+cover: read_slang --no-synthesis-define -D FORMAL -I rtl/include -G ALLOW_STOP=0 -G NARROW=1 -G ZERO_TIME=1 --top hg_overlap_harness hg_pkg.sv hg_ram_1r1w.sv hg_dispatch_table.sv hg_launch_time.sv hg_table_walker.sv hg_slot_service.sv hg_guard_limit.sv hg_wire_projection.sv hg_lower_select.sv hg_dispatch.sv hg_overlap_harness.sv
 prep -top hg_overlap_harness
 # the dispatcher's own invariants are left to the invariants task, which
 # makes the deeper runs about ten times faster, and the induction invariant
@@ -87,6 +87,7 @@ rtl/include/hg_assert.svh rtl/include/hg_assert.svh
 rtl/pkg/hg_pkg.sv
 rtl/common/hg_ram_1r1w.sv
 rtl/dispatch/hg_dispatch_table.sv
+rtl/dispatch/hg_launch_time.sv
 rtl/dispatch/hg_table_walker.sv
 rtl/dispatch/hg_slot_service.sv
 rtl/dispatch/hg_guard_limit.sv

@@ -39,16 +39,9 @@ module hg_table_walker
 
   `include "hg_assert.svh"
 
-  localparam int unsigned REL_W = 34;
   localparam int unsigned GEN_W = 3;
 
-  typedef logic signed [REL_W-1:0] rel_t;
   typedef logic [GEN_W-1:0] gen_t;
-
-  localparam rel_t LEAD = rel_t'(HG_DISPATCH_LEAD_NS);
-  localparam rel_t REL_MAX = {1'b0, {(REL_W - 1) {1'b1}}};
-  // the guard needs no entry time further ahead than this
-  localparam rel_t GUARD_HORIZON = rel_t'(1) <<< 30;
 
   // An empty table is walked as one placeholder entry this far ahead of the
   // next cycle start, so the walker moves on in time and the guard keeps a
@@ -198,64 +191,19 @@ module hg_table_walker
     end
   end
 
-  // evaluation pipeline: the entry time relative to now, from one time sample
-  logic                            eval0_valid_q;
-  candidate_t                      eval0_q;
-  logic                            eval1_valid_q;
-  candidate_t                      eval1_q;
-  hg_cycle_num_t                   eval1_limit_cycles_q;
-  logic                            eval1_limit_ns_q;
-  hg_timebus_t                     eval1_time_q;
-  hg_cycle_num_t                   eval1_ahead_q;
-  logic signed   [HG_CYCLE_NS_W:0] eval1_within_q;
-  hg_cycle_num_t                   eval1_target_q;
-  logic                            eval2_valid_q;
-  candidate_t                      eval2_q;
-  hg_timebus_t                     eval2_time_q;
-  hg_cycle_num_t                   eval2_target_q;
-  rel_t                            eval2_cycles_q;
-  logic signed   [HG_CYCLE_NS_W:0] eval2_within_q;
-  logic                            eval2_far_q;
-  logic                            eval2_early_q;
-  logic                            eval3_valid_q;
-  candidate_t                      eval3_q;
-  // the last stages read only synchronized and continuous time
-  /* verilator lint_off UNUSEDSIGNAL */
-  hg_timebus_t                     eval3_time_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  hg_cycle_num_t                   eval3_target_q;
-  rel_t                            eval3_rel_q;
-  logic                            eval3_early_q;
-  logic                            eval4_valid_q;
-  candidate_t                      eval4_q;
-  hg_cycle_num_t                   eval4_target_q;
-  logic                            eval4_due_q;
-  logic                            eval4_early_q;
-  logic          [           31:0] eval4_guard_q;
-  logic          [           31:0] eval4_sync_low_q;
-  logic                            eval4_sync_carry_q;
-  logic          [           31:0] eval4_sync_high_q;
-  logic          [           31:0] eval4_cont_low_q;
-  logic                            eval4_cont_carry_q;
-  logic          [           31:0] eval4_cont_high_q;
-  logic          [           31:0] eval4_rel_high_q;
-  logic                            result_valid_q;
-  candidate_t                      result_q;
-  hg_cycle_num_t                   result_target_q;
-  logic                            result_due_q;
-  logic                            result_early_q;
-  logic          [           31:0] result_time_q;
-  hg_ns_t                          result_sync_q;
-  hg_ns_t                          result_cont_q;
-
-  logic                            eval0_valid_d;
-  candidate_t                      eval0_d;
-  logic signed   [      REL_W-1:0] cycles2;
-  rel_t                            rel3;
-  // clamped to 2^30, so the high bits are zero or a sign
-  /* verilator lint_off UNUSEDSIGNAL */
-  rel_t                            guard_rel;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // entry selection, then the launch-time arithmetic
+  logic                 eval0_valid_d;
+  candidate_t           eval0_d;
+  logic                 eval0_valid_q;
+  candidate_t           eval0_q;
+  logic                 result_valid;
+  candidate_t           result_candidate;
+  hg_cycle_num_t        result_target;
+  logic                 result_due;
+  logic                 result_early;
+  logic          [31:0] result_time;
+  hg_ns_t               result_sync;
+  hg_ns_t               result_cont;
 
   always_comb begin
     eval0_valid_d = 1'b0;
@@ -268,96 +216,40 @@ module hg_table_walker
     end
   end
 
-  always_comb begin
-    unique case (eval1_ahead_q)
-      32'd0:   cycles2 = '0;
-      32'd1:   cycles2 = rel_t'(eval1_time_q.cycle_len_ns);
-      32'd2:   cycles2 = rel_t'(eval1_time_q.cycle_len_ns) <<< 1;
-      default: cycles2 = -rel_t'(eval1_time_q.cycle_len_ns);
-    endcase
-  end
-
-  // An entry more than one cycle behind is taken as one cycle behind. Its
-  // launch time is then still in the past, so the frame leaves at once as
-  // late, and no launch time wraps below zero.
-  assign rel3 = eval2_far_q ? REL_MAX : eval2_cycles_q + rel_t'(eval2_within_q);
-  assign guard_rel = (eval3_rel_q > GUARD_HORIZON) ? GUARD_HORIZON : eval3_rel_q;
-
-  // the low ns of continuous time, kept for the guard time of the last stage
-  logic [31:0] eval4_cont_q;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      eval0_valid_q  <= 1'b0;
-      eval1_valid_q  <= 1'b0;
-      eval2_valid_q  <= 1'b0;
-      eval3_valid_q  <= 1'b0;
-      eval4_valid_q  <= 1'b0;
-      result_valid_q <= 1'b0;
+      eval0_valid_q <= 1'b0;
     end else begin
-      eval0_valid_q  <= eval0_valid_d;
-      eval1_valid_q  <= eval0_valid_q;
-      eval2_valid_q  <= eval1_valid_q;
-      eval3_valid_q  <= eval2_valid_q;
-      eval4_valid_q  <= eval3_valid_q;
-      result_valid_q <= eval4_valid_q;
+      eval0_valid_q <= eval0_valid_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
     eval0_q <= eval0_d;
-
-    // cycles ahead of now, ns within the cycle, target cycle
-    eval1_q <= eval0_q;
-    eval1_time_q <= time_q;
-    eval1_ahead_q <= eval0_q.cycle - time_q.cycle_num;
-    eval1_within_q <= $signed({1'b0, eval0_q.entry.offset}) - $signed({1'b0, time_q.cycle_ns});
-    eval1_target_q <= eval0_q.cycle - hg_cycle_num_t'(eval0_q.entry.next_cycle);
-    eval1_limit_cycles_q <= eval0_q.cycle - limit_cycle_q;
-    eval1_limit_ns_q <= {1'b0, eval0_q.entry.offset} < limit_ns_q;
-
-    // whole cycles in ns, for one cycle behind to two ahead
-    eval2_q <= eval1_q;
-    eval2_time_q <= eval1_time_q;
-    eval2_target_q <= eval1_target_q;
-    eval2_cycles_q <= cycles2;
-    eval2_within_q <= eval1_within_q;
-    eval2_far_q <= !eval1_ahead_q[31] && eval1_ahead_q > 32'd2;
-    eval2_early_q <= eval1_limit_cycles_q[31] || (eval1_limit_cycles_q == '0 && eval1_limit_ns_q);
-
-    eval3_q <= eval2_q;
-    eval3_time_q <= eval2_time_q;
-    eval3_target_q <= eval2_target_q;
-    eval3_rel_q <= rel3;
-    eval3_early_q <= eval2_early_q;
-
-    // due check and the low halves of both launch times
-    eval4_q <= eval3_q;
-    eval4_target_q <= eval3_target_q;
-    eval4_due_q <= eval3_rel_q <= LEAD;
-    eval4_early_q <= eval3_early_q;
-    eval4_guard_q <= guard_rel[31:0];
-    eval4_cont_q <= eval3_time_q.continuous_ns[31:0];
-    {eval4_sync_carry_q, eval4_sync_low_q} <= {1'b0, eval3_time_q.now.ns[31:0]}
-                                              + {1'b0, eval3_rel_q[31:0]};
-    {eval4_cont_carry_q, eval4_cont_low_q} <= {1'b0, eval3_time_q.continuous_ns[31:0]}
-                                              + {1'b0, eval3_rel_q[31:0]};
-    eval4_sync_high_q <= eval3_time_q.now.ns[63:32];
-    eval4_cont_high_q <= eval3_time_q.continuous_ns[63:32];
-    eval4_rel_high_q <= 32'($signed(eval3_rel_q[REL_W-1:32]));
-
-    result_q <= eval4_q;
-    result_target_q <= eval4_target_q;
-    result_due_q <= eval4_due_q;
-    result_early_q <= eval4_early_q;
-    result_time_q <= eval4_cont_q + eval4_guard_q;
-    result_sync_q <= {
-      eval4_sync_high_q + eval4_rel_high_q + 32'(eval4_sync_carry_q), eval4_sync_low_q
-    };
-    result_cont_q <= {
-      eval4_cont_high_q + eval4_rel_high_q + 32'(eval4_cont_carry_q), eval4_cont_low_q
-    };
   end
+
+  hg_launch_time #(
+      .TAG_W($bits(candidate_t))
+  ) u_launch (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .time_i       (time_q),
+      .limit_cycle_i(limit_cycle_q),
+      .limit_ns_i   (limit_ns_q),
+      .valid_i      (eval0_valid_q),
+      .tag_i        (eval0_q),
+      .cycle_i      (eval0_q.cycle),
+      .offset_i     (eval0_q.entry.offset),
+      .next_cycle_i (eval0_q.entry.next_cycle),
+      .valid_o      (result_valid),
+      .tag_o        (result_candidate),
+      .target_o     (result_target),
+      .due_o        (result_due),
+      .early_o      (result_early),
+      .time_o       (result_time),
+      .sync_o       (result_sync),
+      .cont_o       (result_cont)
+  );
 
   // walker control
   logic          result;
@@ -373,7 +265,7 @@ module hg_table_walker
   logic          loaded_valid_d;
   candidate_t    loaded_d;
 
-  assign result = result_valid_q && result_q.gen == gen_q;
+  assign result = result_valid && result_candidate.gen == gen_q;
 
   // the bank of the loaded entry's cycle changed at a commit point, or the
   // length it was read under no longer holds
@@ -385,8 +277,8 @@ module hg_table_walker
   // is taken, however late, because the slot service can still be waiting for
   // the wire with the frame of the entry before. Only a stop, a step or a
   // reload withdraws it.
-  assign entry_valid_o = state_q == WALK_RUN && result && result_due_q
-                      && !result_q.placeholder && !reload && time_live;
+  assign entry_valid_o = state_q == WALK_RUN && result && result_due
+                      && !result_candidate.placeholder && !reload && time_live;
   assign hand_over = entry_valid_o && entry_ready_i;
 
   always_comb begin
@@ -437,19 +329,19 @@ module hg_table_walker
 
     // results
     if (state_q == WALK_SEEK && result) begin
-      if (!result_due_q && !(limit_active_q && result_early_q)) begin
+      if (!result_due && !(limit_active_q && result_early)) begin
         state_d        = WALK_RUN;
         gen_d          = gen_q + 1'b1;
-        cursor_cycle_d = result_q.cycle;
+        cursor_cycle_d = result_candidate.cycle;
         cursor_moved_d = 1'b1;
-        cursor_index_d = result_q.index;
+        cursor_index_d = result_candidate.index;
         seek_wait_d    = 1'b0;
         need_load_d    = 1'b0;
         loaded_valid_d = 1'b1;
-        loaded_d       = result_q;
+        loaded_d       = result_candidate;
         loaded_d.gen   = gen_q + 1'b1;
-      end else if (result_q.placeholder) begin
-        cursor_cycle_d = result_q.cycle + 1'b1;
+      end else if (result_candidate.placeholder) begin
+        cursor_cycle_d = result_candidate.cycle + 1'b1;
         cursor_moved_d = 1'b1;
         cursor_index_d = '0;
         seek_wait_d    = 1'b0;
@@ -460,12 +352,12 @@ module hg_table_walker
       gen_d          = gen_q + 1'b1;
       loaded_valid_d = 1'b0;
       need_load_d    = 1'b1;
-    end else if (state_q == WALK_RUN && result && result_due_q
-                 && (hand_over || result_q.placeholder)) begin
+    end else if (state_q == WALK_RUN && result && result_due
+                 && (hand_over || result_candidate.placeholder)) begin
       gen_d          = gen_q + 1'b1;
       loaded_valid_d = 1'b0;
       need_load_d    = 1'b1;
-      if (result_q.placeholder || last_entry) begin
+      if (result_candidate.placeholder || last_entry) begin
         cursor_cycle_d = cursor_cycle_q + 1'b1;
         cursor_moved_d = 1'b1;
         cursor_index_d = '0;
@@ -525,7 +417,7 @@ module hg_table_walker
         next_known_q <= 1'b0;
       end else if (state_q == WALK_RUN && result && !next_known_q) begin
         next_known_q <= 1'b1;
-        next_time_q  <= result_time_q;
+        next_time_q  <= result_time;
       end else if (next_earlier) begin
         next_time_q <= next_result_q;
       end else if (next_later) begin
@@ -549,9 +441,9 @@ module hg_table_walker
     end else begin
       next_check_q  <= state_q == WALK_RUN && result && next_known_q && gen_d == gen_q
                     && !next_earlier && !next_later;
-      next_shift_q  <= result_time_q - next_time_q;
-      next_result_q <= result_time_q;
-      next_below_q  <= result_time_q - 32'd1;
+      next_shift_q <= result_time - next_time_q;
+      next_result_q <= result_time;
+      next_below_q <= result_time - 32'd1;
     end
   end
 
@@ -607,11 +499,11 @@ module hg_table_walker
     end
   end
 
-  assign entry_stream_o         = result_q.entry.stream;
-  assign entry_target_o         = result_target_q;
-  assign entry_launch_ns_o      = result_sync_q;
-  assign entry_launch_cont_ns_o = result_cont_q;
-  assign entry_time_o           = result_time_q;
+  assign entry_stream_o         = result_candidate.entry.stream;
+  assign entry_target_o         = result_target;
+  assign entry_launch_ns_o      = result_sync;
+  assign entry_launch_cont_ns_o = result_cont;
+  assign entry_time_o           = result_time;
 
   assign running_o              = state_q != WALK_IDLE;
   assign hold_o                 = position_hold_q || state_q == WALK_SEEK;
@@ -623,7 +515,7 @@ module hg_table_walker
   `HG_INVARIANT(a_hand_over_runs, clk_i, rst_ni, !entry_valid_o || time_live)
   `HG_INVARIANT(a_no_load_while_pending, clk_i, rst_ni, !(need_load_q && loaded_valid_q))
   `HG_INVARIANT(a_start_seek_waits, clk_i, rst_ni, !limit_busy_q || !issue)
-  `HG_INVARIANT(a_start_margin, clk_i, rst_ni, !(hand_over && start_check_q && result_early_q))
+  `HG_INVARIANT(a_start_margin, clk_i, rst_ni, !(hand_over && start_check_q && result_early))
   `HG_ASSERT_NEXT(a_entry_held, clk_i, rst_ni, entry_valid_o && !entry_ready_i,
                   entry_valid_o && entry_stream_o == $past(entry_stream_o)
                   && entry_target_o == $past(entry_target_o) || !time_live || reload)

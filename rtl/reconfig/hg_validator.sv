@@ -48,11 +48,7 @@ module hg_validator
   localparam int unsigned CREDITS = 8;
   localparam int unsigned CREDIT_W = $clog2(CREDITS + 1);
   localparam int unsigned STREAM_ADDR_W = (STREAMS > 1) ? $clog2(STREAMS) : 1;
-  localparam int unsigned SEEN_W = 3 * MAC_PORTS;
   localparam int unsigned ITEM_W = HG_TABLE_INDEX_W + $bits(hg_entry_t);
-
-  typedef logic [SEEN_W-1:0] seen_t;
-  typedef logic [MAC_PORTS-1:0] ports_t;
 
   typedef struct packed {
     hg_entry_idx_t index;
@@ -69,22 +65,6 @@ module hg_validator
     VAL_STREAMS,
     VAL_FINISH
   } val_state_e;
-
-  // seen word per stream: present and next_cycle in the validated bank, then
-  // next_cycle in the active bank, one bit per port each
-  localparam int unsigned PRESENT = 0;
-  localparam int unsigned NEXT = MAC_PORTS;
-  localparam int unsigned OLD_NEXT = 2 * MAC_PORTS;
-
-  function automatic hg_port_t lowest_port(ports_t ports);
-    hg_port_t port = '0;
-    for (int i = MAC_PORTS - 1; i >= 0; i--) begin
-      if (ports[i]) begin
-        port = hg_port_t'(i);
-      end
-    end
-    return port;
-  endfunction
 
   // sweep control
   val_state_e                           state_q;
@@ -207,27 +187,6 @@ module hg_validator
     read2_q <= read1_q;
   end
 
-  // seen bits, read-modify-write with forwarding of the two writes in flight
-  logic                      seen_rd_en;
-  logic  [STREAM_ADDR_W-1:0] seen_rd_addr;
-  seen_t                     seen_rd_data;
-  logic                      seen_wr_en;
-  logic  [STREAM_ADDR_W-1:0] seen_wr_addr;
-  seen_t                     seen_wr_data;
-
-  hg_ram_1r1w #(
-      .DEPTH(STREAMS),
-      .WIDTH(SEEN_W)
-  ) u_seen (
-      .clk_i    (clk_i),
-      .wr_en_i  (seen_wr_en),
-      .wr_addr_i(seen_wr_addr),
-      .wr_data_i(seen_wr_data),
-      .rd_en_i  (seen_rd_en),
-      .rd_addr_i(seen_rd_addr),
-      .rd_data_o(seen_rd_data)
-  );
-
   // entry checks that need only the entry and its record
   logic              check_valid_q;
   hg_entry_verdict_t check_q;
@@ -251,16 +210,6 @@ module hg_validator
       .verdict_o       (check_q)
   );
 
-  seen_t seen_q;
-  seen_t last_wr_data_q;
-  seen_t seen_merged;
-  logic last_wr_valid_q;
-  logic [STREAM_ADDR_W-1:0] last_wr_addr_q;
-
-  always_ff @(posedge clk_i) begin
-    seen_q <= seen_merged;
-  end
-
   // previous entries of the segment
   logic      [31:0] prev_offset_q;
   logic      [31:0] prev_end_q;
@@ -273,10 +222,8 @@ module hg_validator
   logic             first_entry;
   logic             duplicate;
   logic             entry_next;
-  seen_t            check_wr_data;
 
   assign first_entry = check_q.index == '0;
-  assign duplicate   = seen_q[PRESENT+32'(port_q)];
   assign entry_next  = check_q.next_cycle;
 
   always_comb begin
@@ -305,16 +252,38 @@ module hg_validator
     end
   end
 
-  always_comb begin
-    check_wr_data = seen_q;
-    if (old_segment_q) begin
-      check_wr_data[OLD_NEXT+32'(port_q)] = seen_q[OLD_NEXT+32'(port_q)]
-                                            || check_q.entry.next_cycle;
-    end else begin
-      check_wr_data[PRESENT+32'(port_q)] = 1'b1;
-      check_wr_data[NEXT+32'(port_q)]    = seen_q[NEXT+32'(port_q)] || entry_next;
-    end
-  end
+  // seen bits and stream sweep
+  logic             sweep_valid;
+  hg_check_result_t sweep_result;
+
+  hg_stream_sweep #(
+      .MAC_PORTS(MAC_PORTS),
+      .STREAMS  (STREAMS)
+  ) u_sweep (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .running_i          (running_q),
+      .cycle_len_i        (cycle_len_q),
+      .port_i             (port_q),
+      .old_segment_i      (old_segment_q),
+      .clear_i            (state_q == VAL_INIT),
+      .clear_stream_i     (hg_stream_t'(init_index_q)),
+      .lookup_valid_i     (lookup_valid),
+      .lookup_stream_i    (lookup_stream),
+      .forward_stream_i   (forward_stream),
+      .check_valid_i      (check_valid_q),
+      .check_stream_i     (check_q.entry.stream),
+      .check_next_i       (entry_next),
+      .check_old_next_i   (check_q.entry.next_cycle),
+      .duplicate_o        (duplicate),
+      .sweep_read_i       (read1_stream_q),
+      .sweep_read_stream_i(read1_q.entry.stream),
+      .sweep_rsp_i        (read2_stream_q),
+      .sweep_rsp_stream_i (read2_q.entry.stream),
+      .record_i           (stream_rd_rsp_i),
+      .sweep_valid_o      (sweep_valid),
+      .sweep_result_o     (sweep_result)
+  );
 
   // write-backs of the computed next_cycle
   logic wb_push;
@@ -339,100 +308,6 @@ module hg_validator
   );
 
   assign retire_old = check_valid_q && old_segment_q;
-
-  // stream sweep stage
-  logic             sweep_valid_q;
-  hg_stream_t       sweep_stream_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  hg_stream_rec_t   sweep_rec_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  seen_t            sweep_seen_q;
-  hg_check_result_t sweep_result;
-  logic             sweep_tt;
-  ports_t           missing;
-  ports_t           broken;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sweep_valid_q <= 1'b0;
-    end else begin
-      sweep_valid_q <= read2_stream_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    sweep_stream_q <= read2_q.entry.stream;
-    sweep_rec_q    <= stream_rd_rsp_i;
-    sweep_seen_q   <= seen_rd_data;
-  end
-
-  assign sweep_tt = sweep_rec_q.valid && sweep_rec_q.tclass == HG_TC_TT;
-  assign missing = ports_t'(sweep_rec_q.port_mask) & ~sweep_seen_q[PRESENT+:MAC_PORTS];
-  assign broken  = running_q ? sweep_seen_q[OLD_NEXT+:MAC_PORTS]
-                   & ~(sweep_seen_q[PRESENT+:MAC_PORTS] & sweep_seen_q[NEXT+:MAC_PORTS]) : '0;
-
-  always_comb begin
-    sweep_result = '{code: HG_CHECK_OK, port: '0, index: sweep_stream_q};
-    if (sweep_tt) begin
-      if (sweep_rec_q.port_mask[HG_HOST_PORT]) begin
-        sweep_result.code = HG_CHECK_HOST_ROUTED;
-        sweep_result.port = hg_port_t'(HG_HOST_PORT);
-      end else if (sweep_rec_q.window_open > sweep_rec_q.window_close
-                   || sweep_rec_q.window_close >= cycle_len_q) begin
-        sweep_result.code = HG_CHECK_WINDOW;
-      end else if (missing != '0) begin
-        sweep_result.code = HG_CHECK_MISSING;
-        sweep_result.port = lowest_port(missing);
-      end else if (broken != '0) begin
-        sweep_result.code = HG_CHECK_TRANSITION;
-        sweep_result.port = lowest_port(broken);
-      end
-    end
-  end
-
-  // seen RAM ports
-  always_comb begin
-    seen_rd_en = lookup_valid || read1_stream_q;
-    seen_rd_addr = read1_stream_q ? STREAM_ADDR_W'(read1_q.entry.stream)
-                                  : STREAM_ADDR_W'(lookup_stream);
-    seen_wr_en = 1'b0;
-    seen_wr_addr = STREAM_ADDR_W'(check_q.entry.stream);
-    seen_wr_data = check_wr_data;
-    if (state_q == VAL_INIT) begin
-      seen_wr_en   = 1'b1;
-      seen_wr_addr = init_index_q;
-      seen_wr_data = '0;
-    end else if (sweep_valid_q) begin
-      seen_wr_en   = 1'b1;
-      seen_wr_addr = STREAM_ADDR_W'(sweep_stream_q);
-      seen_wr_data = '0;
-    end else if (check_valid_q) begin
-      seen_wr_en = 1'b1;
-    end
-  end
-
-  always_comb begin
-    seen_merged = seen_rd_data;
-    if (last_wr_valid_q && last_wr_addr_q == STREAM_ADDR_W'(forward_stream)) begin
-      seen_merged = seen_merged | last_wr_data_q;
-    end
-    if (check_valid_q && STREAM_ADDR_W'(check_q.entry.stream)
-                         == STREAM_ADDR_W'(forward_stream)) begin
-      seen_merged = seen_merged | check_wr_data;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      last_wr_valid_q <= 1'b0;
-      last_wr_addr_q  <= '0;
-      last_wr_data_q  <= '0;
-    end else begin
-      last_wr_valid_q <= check_valid_q;
-      last_wr_addr_q  <= STREAM_ADDR_W'(check_q.entry.stream);
-      last_wr_data_q  <= check_wr_data;
-    end
-  end
 
   // largest usable gap
   logic                gap_step_valid_q;
@@ -493,7 +368,7 @@ module hg_validator
                  && first_wrapped_q < prev_end_q) begin
       record_fail  = 1'b1;
       record_value = '{code: HG_CHECK_WRAP, port: port_q, index: hg_stream_t'(length_q - 1'b1)};
-    end else if (sweep_valid_q && sweep_result.code != HG_CHECK_OK) begin
+    end else if (sweep_valid && sweep_result.code != HG_CHECK_OK) begin
       record_fail  = 1'b1;
       record_value = sweep_result;
     end
@@ -620,7 +495,7 @@ module hg_validator
 
         VAL_STREAMS: begin
           if (32'(stream_next_q) == STREAMS && !read1_stream_q && !read2_stream_q
-              && !sweep_valid_q) begin
+              && !sweep_valid) begin
             state_q <= VAL_FINISH;
           end
         end
@@ -658,7 +533,6 @@ module hg_validator
                 stream_rd_rsp_valid_i == (read2_valid_q || read2_stream_q))
   `HG_INVARIANT(a_val_rsp_expected, clk_i, rst_ni,
                 !entry_rsp_valid_i || state_q == VAL_SEGMENT || state_q == VAL_DRAIN)
-  `HG_INVARIANT(a_val_one_sweep_write, clk_i, rst_ni, !(sweep_valid_q && check_valid_q))
   `HG_ASSERT(a_val_req_held, clk_i, rst_ni,
              entry_req_valid_o && !entry_req_ready_i |=> entry_req_valid_o && $stable(entry_req_o))
   `HG_ASSERT(a_val_done_idle, clk_i, rst_ni, done_o |-> state_q == VAL_IDLE)
