@@ -831,3 +831,32 @@ and medium for a missed budget or target.
        lanes 0 and 4 at edges 1 to 13 after the release of receive resets of
        one to eight cycles, receive clock 200 ppm slow, nominal and 200 ppm
        fast).
+   * - R7-21
+     - Each port's ``RX_DROPPED`` drops were held in an 8-bit count until all
+       three counter sweeps had ended, which takes 4,096 core cycles for the
+       stream block. The receiver drops a frame at its start word and looks
+       for its end only from the next word, so a start with a bad SFD and a
+       terminate in every two words gives a drop every two receive words,
+       about 560 during the sweep. The count wrapped after 255 and
+       ``a_rx_pending_no_overflow`` fired.
+     - medium
+     - The count is sized for the longest initialization of the
+       specification, 8,400 core cycles, with the receive clock 200 ppm
+       fast. That is under 2,290 receive words, so at most 1,150 drops are
+       held, and the count has 11 bits. The queue discard count is sized
+       from the buffer instead of the time it is held. A port's queues
+       never hold more frames than there are cells (8,192), and the cells
+       of a discarded frame come back only with a core reset, so a port
+       discards at most 8,192 frames between core resets. That count has
+       15 bits, down from 20, and its assertion still checks the top bit.
+     - Assertions ``a_rx_pending_no_overflow`` and
+       ``a_discard_pending_no_overflow``, unit testbench ``unit-counters``
+       (a drop every two receive words through the whole sweep at 4,096 and
+       at 8,192 streams, with up to 556 and 1,113 drops held, each port's
+       ``RX_DROPPED`` read back exactly, and a discard of 8,192 frames on
+       every port), whose production configuration fires
+       ``a_rx_pending_no_overflow`` with the 8-bit count. Top-level tests
+       ``reset_core``, ``reset_rx``, ``counter_carry``,
+       ``counter_snapshot``, ``mac_errors``, ``registers`` and
+       ``register_access`` pass. No top-level test drops frames through
+       the sweep.

@@ -47,8 +47,12 @@ module hg_counters
   localparam int unsigned IN_SOURCES = 1 + HG_MAC_PORTS;
   localparam int unsigned EG_SOURCES = 2 * HG_PORTS + HG_MAC_PORTS;
   localparam int unsigned DISPATCH_BASE = 2 * HG_PORTS;
-  localparam int unsigned RX_PENDING_W = 8;
-  localparam int unsigned DISCARD_PENDING_W = 20;
+  // under 2,290 receive words in 8,400 init cycles at 200 ppm fast, a drop per two words
+  localparam int unsigned RX_PENDING_MAX = 1150;
+  localparam int unsigned RX_PENDING_W = $clog2(RX_PENDING_MAX + 1);
+  // a port holds no more frames than cells, and discarded cells never return
+  localparam int unsigned DISCARD_PENDING_MAX = HG_CELLS;
+  localparam int unsigned DISCARD_PENDING_W = $clog2(DISCARD_PENDING_MAX + 1) + 1;
   localparam int unsigned IN_FIFO_DEPTH = 4;
   localparam int unsigned STREAM_FIFO_DEPTH = 4;
   localparam int unsigned EG_FIFO_DEPTH = 2;
