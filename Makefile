@@ -87,6 +87,7 @@ test-unit:
 	$(MAKE) -C dv/unit/reconfig
 	$(MAKE) -C dv/unit/dispatch
 	$(MAKE) -C dv/unit/mac
+	$(MAKE) -C dv/unit/counters
 
 # One target per proof task, each in its own folder, so that make -j runs
 # them side by side. sby exits non-zero on a failed assertion, an unreached

@@ -1141,6 +1141,18 @@ Unit testbenches and proofs
        their release. Each frame must be lost, counted as dropped or taken as
        the specification gives for a zero-delay simulation (Clocks, resets
        and initialization).
+   * - ``dv/unit/counters``
+     - The counter blocks with one MAC in front, its drops fed to all eight
+       receive ports. From before the core reset is released until 200
+       cycles after the counter sweeps end, the receiver gets a start with a
+       bad SFD and a terminate in every two words, with its clock 200 ppm
+       fast, which is the fastest it can drop. Each port's ``RX_DROPPED``
+       frames must equal the drops that reached the core side, and at least
+       256 drops must have been held at once. A queue discard of 8,192
+       frames on every port in one cycle must then read back exactly. The
+       production configuration sweeps 4,096 streams (about 560 drops held),
+       and a second one sweeps 8,192 streams, close to the longest
+       initialization (about 1,110 held).
    * - ``formal/buffer``
      - Cell and reference-count conservation at two ports and 16 cells,
        including a pop and a splice on one list in adjacent cycles (bounded,
