@@ -859,4 +859,5 @@ and medium for a missed budget or target.
        ``reset_core``, ``reset_rx``, ``counter_carry``,
        ``counter_snapshot``, ``mac_errors``, ``registers`` and
        ``register_access`` pass. No top-level test drops frames through
-       the sweep.
+       the sweep. ``make synth-unit UNIT=hg_mgmt`` gives 65,013 cells and
+       37,301 um2, with +486.0 ps of setup and +11.3 ps of hold.
