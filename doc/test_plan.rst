@@ -1071,6 +1071,24 @@ own checks.
        s + 2, so clears that would fall earlier are counted and not run. The
        locked record and registers must be unchanged, and every counter is
        compared with the model.
+   * - ``rx_dropped_init``
+     - A core reset while every port receives the shortest frames, from the
+       word sampled at the first receive edge after the release to 3 us after
+       ``STATUS.READY``. A frame has 0 to 6 bytes after the SFD, and frames
+       follow each other at 5-byte gaps, the shortest gap that a 10 Gb/s
+       receiver must take, with starts on lane 0 and lane 4. One frame in ten
+       has a bad preamble and one in thirty of the others a bad SFD. The
+       receive clocks run from 200 ppm slow to 200 ppm fast, and each port
+       must see at least 512 frames in the initialization (about 1,080 are
+       sent). A ``STATUS`` read waits through the initialization, and the core
+       edge after which the bus ready outputs are first high places every
+       start against the initialization rows of the table of frames at the
+       end of a reset. The ``RX_DROPPED`` row of each port must hold no bytes
+       and a frame count between the frames of the first column plus every
+       bad frame and that number plus the frames of the middle column. The
+       frames after the table's edges, with the middle column taken as the
+       counter shows, are then compared with the model as ``RUNT`` frames of
+       their stored length, and a few frames per port are forwarded.
 
 Unit testbenches and proofs
 ---------------------------

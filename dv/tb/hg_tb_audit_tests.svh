@@ -22,6 +22,7 @@ class hg_audit_tests;
       "reset_tx_first_cycle": run_reset_tx_first_cycle();
       "reset_first_access": run_reset_first_access();
       "servo_step_schedule": run_servo_step_schedule();
+      "rx_dropped_init": run_rx_dropped_init();
       default: tb_error($sformatf("unknown audit test %s", name));
     endcase
   endtask
@@ -548,6 +549,188 @@ class hg_audit_tests;
     tests.results = $sformatf(
         "ready %0d cycles after the core release, bus read %0d and host beat %0d cycles after the waiting write, %0d cut frames ended with an error character (%0d near their end not checked), frames in the first receive word after the first transfer, port and ps after it: %s (%0d dropped), in %0d resets",
         ready_cycles, read_after, host_after, cut, near_end, aimed_text, aimed_dropped, attempts);
+  endtask
+
+  // Shortest frames. With 0 to 2 bytes after the SFD and 5-byte gaps a frame
+  // takes two words and keeps its start lane. With 3 to 6 bytes it takes two
+  // and a half, and the next start moves to the other lane.
+  function hg_frame tiny_frame(int port);
+    hg_bytes_t bytes;
+    hg_frame frame;
+    int wire_bytes = $urandom_range(7) == 0 ? 3 + $urandom_range(3) : $urandom_range(2);
+    for (int i = 0; i + 4 < wire_bytes; i++) bytes.push_back(8'($urandom));
+    frame = new(bytes);
+    frame.id = env.next_id++;
+    frame.wire_length = wire_bytes;
+    if ($urandom_range(9) == 0) frame.bad_preamble = 1'b1;
+    else if ($urandom_range(29) == 0) frame.bad_sfd = 1'b1;
+    return frame;
+  endfunction
+
+  // Shortest frames at 5-byte gaps on every port from the first receive edge
+  // after a core reset to well after STATUS.READY. The RX_DROPPED count of each port
+  // must match the frames sampled before the initialization edges of the table
+  // of frames at the end of a reset, with those of its middle column taken
+  // either way. The model judges every frame sampled after those edges.
+  task run_rx_dropped_init();
+    int ppm[8] = '{-200, -120, -40, 0, 30, 90, 160, 200};
+    int streams[$] = '{100, 101, 102, 103, 104, 105, 106, 107};
+    realtime after_ready = 3000000.0;
+    hg_frame sent[8][$];
+    realtime edges[8][$];
+    realtime release_time;
+    realtime ready_edge = 0.0;
+    longint release_cycle;
+    longint ready_cycle;
+    bit feeding = 1'b1;
+    bit recording = 1'b1;
+    bit [31:0] status;
+    bit [1:0] status_resp;
+    int during[8];
+    int dropped_low[8];
+    int middle[8];
+    int later[8];
+    int fewest = -1;
+    string counts = "";
+
+    foreach (rx_vif[port]) rx_vif[port].period = 6400.0 * (1.0 + real'(ppm[port]) * 1.0e-6);
+    #(1000000.0);
+
+    env.predicting = 1'b0;
+    ctrl_vif.rst_core_n = 1'b0;
+    repeat (50) @(posedge ctrl_vif.clk_core);
+    env.model.forget_all();
+    env.model.reset_config();
+
+    // the first start of each port is in the word sampled at the first
+    // receive edge after the release, which may be driven inside the reset
+    @(negedge ctrl_vif.clk_core);
+    release_time = $realtime + 4.0 * ctrl_vif.core_period;
+    foreach (env.drivers[port]) begin
+      env.drivers[port].shortest_gaps = 1'b1;
+      for (int i = 0; i < 6; i++) begin
+        hg_frame frame = tiny_frame(port);
+        if (i == 0)
+          frame.not_before = release_time - rx_vif[port].period / 2.0 + 0.001 - env.drivers[port].link_delay;
+        sent[port].push_back(frame);
+        env.drivers[port].send(frame);
+      end
+    end
+    foreach (env.drivers[index]) begin
+      automatic int port = index;
+      fork
+        while (recording) begin
+          @(posedge rx_vif[port].clk);
+          edges[port].push_back($realtime);
+          while (feeding && env.drivers[port].pending.size() < 4) begin
+            hg_frame frame = tiny_frame(port);
+            sent[port].push_back(frame);
+            env.drivers[port].send(frame);
+          end
+        end
+      join_none
+    end
+    repeat (4) @(negedge ctrl_vif.clk_core);
+    release_cycle = ctrl_vif.core_cycles;
+    ctrl_vif.rst_core_n = 1'b1;
+    if ($realtime > release_time + 1.0 || $realtime < release_time - 1.0)
+      tb_error($sformatf("core reset released at %.3f ps, planned for %.3f ps", $realtime, release_time));
+
+    // a STATUS read waits through the initialization
+    env.bus.timeout_cycles = 40000;
+    fork
+      env.bus.read_resp(RegStatus, status, status_resp);
+      while (ready_edge == 0.0) begin
+        realtime core_edge;
+        @(posedge ctrl_vif.clk_core);
+        core_edge = $realtime;
+        @(negedge ctrl_vif.clk_core);
+        #2;
+        if (axil_vif.arready || axil_vif.awready || axil_vif.wready) begin
+          ready_edge = core_edge;
+          ready_cycle = ctrl_vif.core_cycles;
+        end
+      end
+    join
+    env.bus.timeout_cycles = 20000;
+    if (status_resp != 2'b00 || !status[0])
+      tb_error($sformatf("STATUS read through the initialization: 0x%08x, response %0d", status,
+                         status_resp));
+    while ($realtime < ready_edge + after_ready) @(negedge ctrl_vif.clk_core);
+    feeding = 1'b0;
+    while (!env.drivers_idle()) @(negedge ctrl_vif.clk_core);
+    recording = 1'b0;
+    foreach (env.drivers[port]) env.drivers[port].shortest_gaps = 1'b0;
+    #(2000000.0);
+    env.api.calibrate_time();
+
+    foreach (sent[port]) begin
+      realtime first_sampled = sent[port][0].start_time - (sent[port][0].start_lane == 4 ? 3200.0 : 0.0);
+      int edge_one = 0;
+      int nearest = 0;
+      int middle_frame = -1;
+      hg_counter_t counter;
+      if (first_sampled <= release_time || first_sampled - rx_vif[port].period > release_time)
+        tb_error($sformatf("port %0d: first start sampled %.0f ps after the core release, not at the first receive edge",
+                           port, first_sampled - release_time));
+      while (edge_one < edges[port].size() && edges[port][edge_one] <= ready_edge) edge_one++;
+
+      // lane 0 is dropped up to edge 1 and either at edge 2, lane 4 is
+      // dropped before edge 1 and either at edge 1
+      foreach (sent[port][i]) begin
+        hg_frame frame = sent[port][i];
+        realtime sampled = frame.start_time - (frame.start_lane == 4 ? 3200.0 : 0.0);
+        int last_dropped = frame.start_lane == 4 ? 0 : 1;
+        int receive_edge;
+        bit bad = frame.bad_preamble || frame.bad_sfd;
+        while (nearest < edges[port].size() && edges[port][nearest] < sampled - 1.0) nearest++;
+        if (nearest >= edges[port].size() || edges[port][nearest] > sampled + 1.0)
+          tb_error($sformatf("port %0d: no receive edge recorded at %.3f ps for %s", port, sampled,
+                             frame.describe()));
+        receive_edge = nearest - edge_one + 1;
+        frame.before_ready = receive_edge <= last_dropped;
+        if (receive_edge <= last_dropped) begin
+          during[port]++;
+          dropped_low[port]++;
+        end else if (receive_edge == last_dropped + 1) begin
+          during[port]++;
+          if (bad) dropped_low[port]++;
+          else begin
+            middle[port]++;
+            middle_frame = i;
+          end
+        end else begin
+          later[port]++;
+          if (bad) dropped_low[port]++;
+        end
+      end
+
+      env.api.read_counter(0, 16 * port + ReasonRxDropped, counter);
+      if (counter.frames < dropped_low[port] || counter.frames > dropped_low[port] + middle[port]
+          || counter.bytes != 0)
+        tb_error($sformatf("port %0d: RX_DROPPED %0d frames %0d bytes, expected %0d to %0d frames and no bytes (%0d frames sampled in the initialization)",
+                           port, counter.frames, counter.bytes, dropped_low[port],
+                           dropped_low[port] + middle[port], during[port]));
+      if (middle_frame >= 0) sent[port][middle_frame].before_ready = counter.frames > dropped_low[port];
+      if (fewest < 0 || during[port] < fewest) fewest = during[port];
+      if (port != 0) counts = {counts, ", "};
+      counts = {counts, $sformatf("%0d/%0d/%0d/%0d", during[port], middle[port], later[port],
+                                  counter.frames)};
+      foreach (sent[port][i]) void'(env.model.predict(sent[port][i], port));
+    end
+    if (fewest < 512)
+      tb_error($sformatf("only %0d frames on a port in the initialization, at least 512 wanted", fewest));
+    env.predicting = 1'b1;
+    tests.finish_and_check(streams);
+
+    // forwarding after the runts
+    tests.add_port_streams();
+    tests.queue_traffic(3);
+    tests.finish_and_check(streams);
+
+    tests.results = $sformatf(
+        "ready %0d core cycles after the release, per port frames in the initialization/in the middle column/after it/RX_DROPPED: %s",
+        ready_cycle - release_cycle, counts);
   endtask
 
   // TT frames of the four streams of port 2, sent from port 5 inside their windows

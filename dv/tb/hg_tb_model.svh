@@ -381,6 +381,10 @@ class hg_model;
         data = data[0:9211];
       end
     end else begin
+      // a frame cut short keeps its last four bytes on the wire as its FCS
+      bit cut_short = frame.wire_length >= 0 && frame.wire_length < data.size() + 4;
+      if (cut_short && frame.wire_length > 4) data = data[0:frame.wire_length-5];
+      else if (cut_short) data.delete();
       if (frame.bad_preamble || frame.bad_sfd || frame.before_ready) status = ReasonRxDropped;
       else if (frame.code_error_at >= 0) begin
         status = ReasonCode;
@@ -394,7 +398,7 @@ class hg_model;
       end
       else if (data.size() + 4 > 9216) status = ReasonOversize;
       else if (data.size() < 60) status = ReasonRunt;
-      else if (frame.bad_fcs) status = ReasonFcs;
+      else if (frame.bad_fcs || (cut_short && data.size() > 0)) status = ReasonFcs;
       if (data.size() > 9212) data = data[0:9211];
       end_ns = outcome.arrival_ns + (data.size() + 12) * 0.8;
     end

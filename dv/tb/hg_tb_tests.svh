@@ -2330,7 +2330,8 @@ class hg_test_runner;
         hg_steps_tests steps = new(tests);
         steps.run(name);
       end
-      "arrival_rx_reset", "reset_tx_first_cycle", "servo_step_schedule", "reset_first_access": begin
+      "arrival_rx_reset", "reset_tx_first_cycle", "servo_step_schedule", "reset_first_access",
+          "rx_dropped_init": begin
         hg_audit_tests audit = new(tests);
         audit.run(name);
       end

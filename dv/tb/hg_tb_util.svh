@@ -72,6 +72,9 @@ class hg_frame;
   int                 force_lane     = -1;
   realtime            not_before;
 
+  // bytes between the SFD and the terminate, FCS included, when cut short
+  int                 wire_length    = -1;
+
   // host input beats with their own tkeep, filled from data in order
   bit          [ 7:0] host_keep      [$];
 

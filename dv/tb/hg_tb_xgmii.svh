@@ -10,6 +10,9 @@ class hg_xgmii_driver;
   hg_frame_sink             sink;
   realtime                  link_delay;
 
+  // gaps of 5 bytes, the shortest that a receiver must take at 10 Gb/s
+  bit                       shortest_gaps;
+
   bit                 [8:0] lanes              [$];
   longint unsigned          position;
   longint unsigned          terminate_position;
@@ -42,6 +45,10 @@ class hg_xgmii_driver;
       if (start % 4 != 0)
         tb_error($sformatf("port %0d: a restart falls on lane %0d, not on lane 0 or 4", port,
                            start % 8));
+    end else if (had_frame && shortest_gaps) begin
+      start = (terminate_position + 9) / 4 * 4;
+      if (start < next_free) start = (next_free + 3) / 4 * 4;
+      deficit = 0;
     end else if (had_frame && terminate_position + 12 >= next_free) begin
       longint unsigned nominal = terminate_position + 12;
       int remainder = int'(nominal % 4);
@@ -74,6 +81,8 @@ class hg_xgmii_driver;
     fcs = crc32(on_wire, on_wire.size());
     if (frame.bad_fcs) fcs = ~fcs;
     for (int i = 0; i < 4; i++) on_wire.push_back(fcs[8*i+:8]);
+    if (frame.wire_length >= 0)
+      while (on_wire.size() > frame.wire_length) void'(on_wire.pop_back());
 
     // the next frame starts in place of byte code_error_at, which may be the terminate
     if (frame.restart != null) begin
