@@ -146,6 +146,56 @@ initializing. The first transfer in the first cycle after a reset ends is
 handled normally, once the core is ready. The status register's ready bit
 (see the register map) reports the end of initialization.
 
+The XGMII receivers are the exception. Each receive domain takes the ready
+state of the core through a two-stage synchronizer, and after a receive reset
+the receiver also waits until its receive FIFO has linked up with the core
+side. After initialization, the receive edges are counted from the core clock
+edge at which ``STATUS.READY`` is set, which is the edge after which the
+AXI4-Lite ready outputs are first high. Edge 1 is the first rising edge of the
+port's receive clock after that core edge. After a receive reset, edge 1 is
+the first rising receive clock edge at which ``rst_rx_ni`` is high. What
+happens to a frame depends on the edge at which the word that holds its start
+character is sampled:
+
+.. list-table:: Frames at the end of a reset
+   :header-rows: 1
+   :widths: 22 14 22 20 22
+
+   * - End of
+     - Start character
+     - Counted as ``RX_DROPPED``
+     - Dropped or handled normally
+     - Handled normally
+   * - Initialization
+     - Lane 0
+     - Edge 1 or earlier
+     - Edge 2
+     - Edge 3 or later
+   * - Initialization
+     - Lane 4
+     - Before edge 1
+     - Edge 1
+     - Edge 2 or later
+   * - Receive reset
+     - Lane 0
+     - Edges 3 to 6
+     - Edge 7
+     - Edge 8 or later
+   * - Receive reset
+     - Lane 4
+     - Edges 3 to 5
+     - Edge 6
+     - Edge 7 or later
+
+A frame whose start character is sampled at edge 1 or 2 after a receive reset
+is lost without being counted, as are frames that arrive during the core reset
+itself. The rule counts edges, so it holds at every
+receive clock frequency within its tolerance. The receive reset rows assume
+the core clock at 575 MHz, because the link handshake crosses into the core
+domain and back. In a zero-delay simulation the synchronizers take a new
+value at the first edge after it changes, and the frames of the middle column
+are handled normally.
+
 XGMII receive
 -------------
 

@@ -722,13 +722,20 @@ own checks.
        may be high in any cycle of the reset, the core must be ready at most
        8,400 cycles after the release, the write must be taken in the first
        cycle in which any ready output is high, the read must return
-       ``READY``, and the written value must read back. A second core reset,
-       without traffic, places a frame on every port so that its start
-       character is sampled at the first receive edge after the core edge of
-       the first transfer, using the initialization time of the first reset.
-       The reset is repeated, up to three times, until the core is ready in
-       the same cycle again. With the tables empty, every such frame must be
-       counted as ``MISS`` and none as ``RX_DROPPED``. Last, the receive reset
+       ``READY``, and the written value must read back. The receive clocks
+       are 200 ppm slow to 200 ppm fast. Further core resets without traffic
+       place one 100-byte frame on every port around the end of
+       initialization, with its start character on lane 0 at receive edge 1,
+       2 or 3, or on lane 4 at edge 0, 1 or 2, counted from the core edge
+       after which the AXI4-Lite ready outputs are first high. The edge of
+       each frame is taken from its start time, and the ready edge of each
+       reset is predicted from the reset before. The resets go on, up to
+       ten, until every port has had all six placements. With the tables
+       empty, a frame must be counted as ``RX_DROPPED`` or ``MISS`` as the
+       ready rule of the specification gives (Clocks, resets and
+       initialization). A frame at the edge where the rule allows either
+       outcome is counted as it was seen, and the test reports how many of
+       those were dropped. Last, the receive reset
        of port 6 cuts a 1,500-byte frame (``TRUNCATED``), and a 100-byte
        frame inside the reset and a 1,000-byte frame that starts inside it
        and runs past the release must not be counted, while the other ports

@@ -6,6 +6,8 @@ class hg_audit_tests;
   int      ready_in_reset;
   string   ready_in_reset_first;
   longint  first_ready;
+  longint  bus_ready;
+  realtime bus_ready_edge;
   longint  write_address_cycle;
   longint  write_data_cycle;
   longint  read_cycle;
@@ -251,6 +253,7 @@ class hg_audit_tests;
     longint started = ctrl_vif.core_cycles;
     ready_in_reset = 0;
     first_ready = -1;
+    bus_ready = -1;
     write_address_cycle = -1;
     write_data_cycle = -1;
     read_cycle = -1;
@@ -258,8 +261,10 @@ class hg_audit_tests;
     while (write_address_cycle < 0 || write_data_cycle < 0 || (want_read && read_cycle < 0)
            || (want_host && host_cycle < 0)) begin
       longint cycle;
+      realtime falling;
       bit [3:0] ready;
       @(negedge ctrl_vif.clk_core);
+      falling = $realtime;
       #2;
       cycle = ctrl_vif.core_cycles;
       ready = {host_in_vif.tready, axil_vif.arready, axil_vif.wready, axil_vif.awready};
@@ -277,6 +282,10 @@ class hg_audit_tests;
         continue;
       end
       if (first_ready < 0 && ready != 0) first_ready = cycle;
+      if (bus_ready < 0 && ready[2:0] != 0) begin
+        bus_ready = cycle;
+        bus_ready_edge = falling - ctrl_vif.core_period / 2.0;
+      end
       if (write_address_cycle < 0 && axil_vif.awvalid && axil_vif.awready)
         write_address_cycle = cycle;
       if (write_data_cycle < 0 && axil_vif.wvalid && axil_vif.wready) write_data_cycle = cycle;
@@ -291,24 +300,42 @@ class hg_audit_tests;
                          ready_in_reset, ready_in_reset_first));
   endtask
 
-  // The start character in the word sampled at the first rising receive edge
-  // after the core edge that ends cycle, at which the first transfer is made.
-  // The port must be idle, so that the driver starts the frame on lane 0 of
-  // the first word it may use.
-  task aim_rx_frame(int port, longint cycle, hg_frame frame, output realtime target);
+  // The start character on the given lane of the word sampled at the given
+  // receive edge of the port, counted from the core edge that starts cycle.
+  // The port must be idle, so that the driver starts the frame in the first
+  // word it may use.
+  task aim_rx_frame(int port, longint cycle, int rx_edge, int lane, hg_frame frame);
     virtual hg_xgmii_if link = rx_vif[port];
+    realtime ready_edge;
     realtime negative;
     int words = 1;
     while (ctrl_vif.core_cycles < cycle - 40) @(negedge ctrl_vif.clk_core);
     @(negedge ctrl_vif.clk_core);
-    target = $realtime + ctrl_vif.core_period / 2.0
-        + real'(cycle - ctrl_vif.core_cycles) * ctrl_vif.core_period;
+    ready_edge = $realtime + ctrl_vif.core_period / 2.0
+        + real'(cycle - 1 - ctrl_vif.core_cycles) * ctrl_vif.core_period;
     @(negedge link.clk);
     negative = $realtime;
-    while (negative + real'(words) * link.period + link.period / 2.0 <= target) words++;
+    while (negative + real'(words) * link.period + link.period / 2.0 <= ready_edge) words++;
+    words += rx_edge - 1;
+    frame.force_lane = lane;
     frame.not_before = negative + real'(words) * link.period - env.drivers[port].link_delay - 1.0;
     env.drivers[port].send(frame);
   endtask
+
+  // ready rule of the XGMII receivers: 0 dropped, 1 either, 2 handled
+  function int ready_rule(int lane, int rx_edge);
+    int middle = lane == 4 ? 1 : 2;
+    if (rx_edge < middle) return 0;
+    if (rx_edge == middle) return 1;
+    return 2;
+  endfunction
+
+  // receive edge of a start, counted from the core edge of STATUS.READY;
+  // 0 is the last edge at or before it
+  function int ready_edge_of(int port, hg_frame frame);
+    realtime sampled = frame.start_time - (frame.start_lane == 4 ? 3200.0 : 0.0);
+    return int'($ceil((sampled - bus_ready_edge) / rx_vif[port].period));
+  endfunction
 
   // the frame on each port's pins at the core reset, by its start time, ends
   // with an error character when enough of it is left to reach the pins after
@@ -335,8 +362,8 @@ class hg_audit_tests;
 
   // Every reset alone, with transfers in the first cycle after it. A core
   // reset in mid-traffic with a bus write, a bus read of STATUS and a host
-  // frame waiting, a core reset with frames aimed at the first receive word
-  // after the core is ready, and a receive reset with frames that arrive
+  // frame waiting, core resets with frames on both sides of each receive
+  // edge of the ready rule, and a receive reset with frames that arrive
   // while it is held. The transmit reset is tested alone by
   // reset_tx_first_cycle.
   task run_reset_first_access();
@@ -357,12 +384,19 @@ class hg_audit_tests;
     bit [1:0] read_resp;
     hg_frame host_frame;
     hg_frame aimed[8];
-    realtime aimed_edge[8];
-    bit placed = 1'b0;
-    int attempts = 0;
-    realtime aimed_after[8];
-    string aimed_text = "";
-    int aimed_dropped = 0;
+    int placement_lane[6] = '{0, 0, 0, 4, 4, 4};
+    int placement_edge[6] = '{1, 2, 3, 0, 1, 2};
+    bit covered[8][6];
+    int choice[8];
+    int rounds = 0;
+    bit all_covered = 1'b0;
+    longint ready_offset;
+    int dropped_at[2][6];
+    int handled_at[2][6];
+    int between_dropped = 0;
+    int between_handled = 0;
+    string placed_text = "";
+    real ppm[8] = '{-200.0, -140.0, -80.0, -20.0, 40.0, 100.0, 160.0, 200.0};
     int rx_port = 6;
     virtual hg_xgmii_if link = rx_vif[rx_port];
     hg_frame rx_cut;
@@ -370,6 +404,7 @@ class hg_audit_tests;
     hg_frame rx_across;
     hg_frame rx_next;
 
+    foreach (rx_vif[port]) rx_vif[port].period = 6400.0 * (1.0 + ppm[port] * 1.0e-6);
     tests.add_port_streams();
     tests.queue_traffic(5);
     env.drain(100000000.0);
@@ -446,10 +481,17 @@ class hg_audit_tests;
     tests.queue_traffic(3);
     tests.finish_and_check(streams);
 
-    // core reset alone, frames aimed at the first receive word after ready;
-    // the time of ready is that of the first reset, taken again until it holds
-    while (!placed && attempts < 3) begin
-      attempts++;
+    // core reset alone, a frame on every port at a lane and receive edge
+    // around the end of initialization, until every port has had each
+    // placement; the READY edge is predicted from the reset before
+    ready_offset = ready_cycles;
+    while (!all_covered && rounds < 10) begin
+      rounds++;
+      foreach (choice[port])
+        for (int step = 0; step < 6; step++) begin
+          choice[port] = (rounds + port + step) % 6;
+          if (!covered[port][choice[port]]) break;
+        end
       env.predicting = 1'b0;
       ctrl_vif.rst_core_n = 1'b0;
       env.bus.timeout_cycles = 40000;
@@ -467,7 +509,8 @@ class hg_audit_tests;
             automatic int index = port;
             aimed[index] = env.make_frame(stream_mac(100 + index), index, 100);
             fork
-              aim_rx_frame(index, release_cycle + ready_cycles, aimed[index], aimed_edge[index]);
+              aim_rx_frame(index, release_cycle + ready_offset, placement_edge[choice[index]],
+                           placement_lane[choice[index]], aimed[index]);
             join_none
           end
         end
@@ -477,40 +520,61 @@ class hg_audit_tests;
       foreach (aimed[port]) wait (aimed[port].start_time != 0.0);
       #(1000000.0);
       env.api.calibrate_time();
-      placed = first_ready == release_cycle + ready_cycles;
-      aimed_text = "";
-      aimed_dropped = 0;
       foreach (aimed[port]) begin
-        realtime ready_edge = aimed_edge[port]
-            - real'(release_cycle + ready_cycles - first_ready) * ctrl_vif.core_period;
+        int lane = aimed[port].start_lane;
+        int rx_edge = ready_edge_of(port, aimed[port]);
+        int rule = ready_rule(lane, rx_edge);
+        real after_ps = aimed[port].start_time - (lane == 4 ? 3200.0 : 0.0) - bus_ready_edge;
         hg_counter_t dropped;
-        aimed_after[port] = aimed[port].start_time - ready_edge;
-        if (placed && (aimed_after[port] <= 0.0 || aimed_after[port] > rx_vif[port].period))
-          tb_error($sformatf("port %0d: start sampled %.0f ps after the edge of the first transfer, not in the next receive word",
-                             port, aimed_after[port]));
+        hg_counter_t missed;
+        bit was_dropped;
+        string seen;
         env.api.read_counter(0, 16 * port + ReasonRxDropped, dropped);
-        if (port != 0) aimed_text = {aimed_text, ", "};
-        aimed_text = {aimed_text, $sformatf("%0d %.0f", port, aimed_after[port])};
-        if (dropped.frames != 0) aimed_text = {aimed_text, " dropped"};
-        if (placed && dropped.frames != 0) begin
-          aimed_dropped++;
-          tb_error($sformatf("port %0d: frame sampled %.0f ps after the first transfer of the core counted as RX_DROPPED, expected MISS",
-                             port, aimed_after[port]));
+        env.api.read_counter(0, 16 * port + ReasonMiss, missed);
+        was_dropped = dropped.frames != 0;
+        seen = dropped.frames == 1 && missed.frames == 0 ? "RX_DROPPED"
+            : dropped.frames == 0 && missed.frames == 1 ? "MISS"
+            : $sformatf("%0d RX_DROPPED and %0d MISS", dropped.frames, missed.frames);
+        tb_info($sformatf("port %0d: start on lane %0d sampled at receive edge %0d, %.0f ps after the READY edge, %s",
+                          port, lane, rx_edge, after_ps, seen));
+        if (lane == placement_lane[choice[port]] && rx_edge == placement_edge[choice[port]])
+          covered[port][choice[port]] = 1'b1;
+        if (rx_edge >= -1 && rx_edge <= 4) begin
+          if (was_dropped) dropped_at[lane / 4][rx_edge + 1]++;
+          else handled_at[lane / 4][rx_edge + 1]++;
         end
+        if (rule == 0 && seen != "RX_DROPPED")
+          tb_error($sformatf("port %0d: start on lane %0d sampled at receive edge %0d after the READY edge counted as %s, expected RX_DROPPED",
+                             port, lane, rx_edge, seen));
+        if (rule == 2 && seen != "MISS")
+          tb_error($sformatf("port %0d: start on lane %0d sampled at receive edge %0d after the READY edge counted as %s, expected MISS",
+                             port, lane, rx_edge, seen));
+        if (rule == 1 && seen != "RX_DROPPED" && seen != "MISS")
+          tb_error($sformatf("port %0d: start on lane %0d sampled at receive edge %0d after the READY edge counted as %s, expected RX_DROPPED or MISS",
+                             port, lane, rx_edge, seen));
+        if (rule == 1 && was_dropped) between_dropped++;
+        if (rule == 1 && !was_dropped) between_handled++;
 
-        // a frame that missed the first word is no part of the check
-        if (!placed) aimed[port].allow_extra = 16'(1 << ReasonRxDropped) | 16'(1 << ReasonMiss);
-        aimed[port].before_ready = aimed_after[port] <= 0.0;
+        // a frame of the middle column is expected as it was counted
+        aimed[port].before_ready = rule == 0 || (rule == 1 && was_dropped);
         void'(env.model.predict(aimed[port], port));
       end
+      ready_offset = bus_ready - release_cycle;
       env.predicting = 1'b1;
       tests.add_port_streams();
       tests.queue_traffic(2);
       tests.finish_and_check(streams);
+      all_covered = 1'b1;
+      foreach (covered[port, placement]) if (!covered[port][placement]) all_covered = 1'b0;
     end
-    if (!placed)
-      tb_error($sformatf("the core was never ready %0d cycles after the release again in %0d resets",
-                         ready_cycles, attempts));
+    if (!all_covered)
+      tb_error($sformatf("frames not placed at every lane and edge of the ready rule on every port in %0d resets",
+                         rounds));
+    foreach (dropped_at[index, slot])
+      if (dropped_at[index][slot] + handled_at[index][slot] != 0)
+        placed_text = {placed_text, placed_text == "" ? "" : ", ",
+                       $sformatf("lane %0d edge %0d %0d dropped %0d handled", 4 * index, slot - 1,
+                                 dropped_at[index][slot], handled_at[index][slot])};
 
     // receive reset of one port in mid-traffic, while the others forward
     for (int other = 0; other < 8; other++) begin
@@ -546,8 +610,9 @@ class hg_audit_tests;
                            rx_port, env.model.expects[i].delivered));
 
     tests.results = $sformatf(
-        "ready %0d cycles after the core release, bus read %0d and host beat %0d cycles after the waiting write, %0d cut frames ended with an error character (%0d near their end not checked), frames in the first receive word after the first transfer, port and ps after it: %s (%0d dropped), in %0d resets",
-        ready_cycles, read_after, host_after, cut, near_end, aimed_text, aimed_dropped, attempts);
+        "ready %0d cycles after the core release, bus read %0d and host beat %0d cycles after the waiting write, %0d cut frames ended with an error character (%0d near their end not checked), XGMII starts by lane and receive edge after the READY edge at -200 to +200 ppm: %s, middle column %0d dropped %0d handled, in %0d resets",
+        ready_cycles, read_after, host_after, cut, near_end, placed_text, between_dropped,
+        between_handled, rounds);
   endtask
 
   // TT frames of the four streams of port 2, sent from port 5 inside their windows
