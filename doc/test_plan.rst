@@ -735,11 +735,18 @@ own checks.
        ready rule of the specification gives (Clocks, resets and
        initialization). A frame at the edge where the rule allows either
        outcome is counted as it was seen, and the test reports how many of
-       those were dropped. Last, the receive reset
-       of port 6 cuts a 1,500-byte frame (``TRUNCATED``), and a 100-byte
-       frame inside the reset and a 1,000-byte frame that starts inside it
-       and runs past the release must not be counted, while the other ports
-       forward. The next frame of port 6 must be forwarded.
+       those were dropped. Next, the receive reset of port 6 cuts a
+       1,500-byte frame (``TRUNCATED``), and a 100-byte frame inside the
+       reset and a 1,000-byte frame that starts inside it and runs past the
+       release must not be counted, while the other ports forward. The next
+       frame of port 6 must be forwarded. Last, every idle port is held in
+       receive reset for 20 receive cycles, ten times, and one 100-byte frame
+       that misses the tables is placed after each release, with its start
+       character on lane 0 at receive edge 2, 3, 6, 7 or 8, or on lane 4 at
+       edge 2, 3, 5, 6 or 7, so that every port has each placement once. A
+       frame must not be counted, or be counted as ``RX_DROPPED`` or
+       ``MISS``, as the receive reset rows of the rule give, and a frame of
+       the middle column is counted as it was seen.
    * - ``servo_step_schedule``
      - One sync master 5 us ahead of the switch, ``MIN_MASTERS`` 1, and port 2
        entries at 10,140, 13,000, 15,000 and 20,000 ns of a 50 us cycle, each

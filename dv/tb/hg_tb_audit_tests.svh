@@ -337,6 +337,104 @@ class hg_audit_tests;
     return int'($ceil((sampled - bus_ready_edge) / rx_vif[port].period));
   endfunction
 
+  // rule of the XGMII receivers after a receive reset: -1 lost without a
+  // count, 0 dropped, 1 either, 2 handled
+  function int rx_reset_rule(int lane, int rx_edge);
+    int middle = lane == 4 ? 6 : 7;
+    if (rx_edge <= 2) return -1;
+    if (rx_edge < middle) return 0;
+    if (rx_edge == middle) return 1;
+    return 2;
+  endfunction
+
+  // receive reset of one idle port, with the start character of the frame on
+  // the given lane of the word sampled at the given edge after the release
+  task place_after_rx_reset(int port, int rx_edge, int lane, hg_frame frame, output realtime released);
+    virtual hg_xgmii_if link = rx_vif[port];
+    @(negedge link.clk);
+    link.rst_n = 1'b0;
+    repeat (20) @(negedge link.clk);
+    frame.force_lane = lane;
+    frame.not_before = $realtime + real'(rx_edge) * link.period - env.drivers[port].link_delay - 1.0;
+    env.drivers[port].send(frame);
+    @(negedge link.clk);
+    link.rst_n = 1'b1;
+    released = $realtime;
+  endtask
+
+  // Ten receive resets of every port at once, each with one frame around the
+  // end of its link-up, so that every port has each placement. The frames
+  // miss the tables, so a frame handled normally is counted as MISS.
+  task run_rx_reset_rule(output string text);
+    int placement_lane[10] = '{0, 0, 0, 0, 0, 4, 4, 4, 4, 4};
+    int placement_edge[10] = '{2, 3, 6, 7, 8, 2, 3, 5, 6, 7};
+    int outcomes[string];
+    hg_frame placed[8];
+    realtime released[8];
+    hg_counter_t dropped_before[8];
+    hg_counter_t missed_before[8];
+
+    env.drain(100000000.0);
+    env.predicting = 1'b0;
+    for (int round = 0; round < 10; round++) begin
+      foreach (placed[port]) begin
+        env.api.read_counter(0, 16 * port + ReasonRxDropped, dropped_before[port]);
+        env.api.read_counter(0, 16 * port + ReasonMiss, missed_before[port]);
+      end
+      foreach (placed[port]) begin
+        automatic int index = port;
+        automatic int choice = (round + index) % 10;
+        placed[index] = env.make_frame(stream_mac(200 + index), index, 100);
+        fork
+          place_after_rx_reset(index, placement_edge[choice], placement_lane[choice], placed[index],
+                               released[index]);
+        join_none
+      end
+      foreach (placed[port]) wait (placed[port].start_time != 0.0);
+      #(2000000.0);
+      foreach (placed[port]) begin
+        int choice = (round + port) % 10;
+        int lane = placed[port].start_lane;
+        realtime sampled = placed[port].start_time - (lane == 4 ? 3200.0 : 0.0);
+        int rx_edge = int'($ceil((sampled - released[port]) / rx_vif[port].period));
+        int rule = rx_reset_rule(lane, rx_edge);
+        hg_counter_t dropped;
+        hg_counter_t missed;
+        longint dropped_frames;
+        longint missed_frames;
+        string seen;
+        env.api.read_counter(0, 16 * port + ReasonRxDropped, dropped);
+        env.api.read_counter(0, 16 * port + ReasonMiss, missed);
+        dropped_frames = longint'(dropped.frames - dropped_before[port].frames);
+        missed_frames = longint'(missed.frames - missed_before[port].frames);
+        seen = dropped_frames == 0 && missed_frames == 0 ? "not counted"
+            : dropped_frames == 1 && missed_frames == 0 ? "RX_DROPPED"
+            : dropped_frames == 0 && missed_frames == 1 ? "MISS"
+            : $sformatf("%0d RX_DROPPED and %0d MISS", dropped_frames, missed_frames);
+        tb_info($sformatf("port %0d: start on lane %0d sampled at receive edge %0d after the receive reset, %s",
+                          port, lane, rx_edge, seen));
+        if (lane != placement_lane[choice] || rx_edge != placement_edge[choice])
+          tb_error($sformatf("port %0d: start placed on lane %0d at receive edge %0d after the receive reset, aimed at lane %0d edge %0d",
+                             port, lane, rx_edge, placement_lane[choice], placement_edge[choice]));
+        if ((rule == -1 && seen != "not counted") || (rule == 0 && seen != "RX_DROPPED")
+            || (rule == 1 && seen != "RX_DROPPED" && seen != "MISS") || (rule == 2 && seen != "MISS"))
+          tb_error($sformatf("port %0d: start on lane %0d sampled at receive edge %0d after the receive reset counted as %s, expected %s",
+                             port, lane, rx_edge, seen,
+                             rule == -1 ? "no count" : rule == 0 ? "RX_DROPPED"
+                             : rule == 1 ? "RX_DROPPED or MISS" : "MISS"));
+        outcomes[$sformatf("lane %0d edge %0d %s", lane, rx_edge, seen)]++;
+
+        // a frame of the middle column is expected as it was counted
+        if (rule == -1) continue;
+        placed[port].before_ready = rule == 0 || (rule == 1 && seen == "RX_DROPPED");
+        void'(env.model.predict(placed[port], port));
+      end
+    end
+    env.predicting = 1'b1;
+    text = "";
+    foreach (outcomes[key]) text = {text, text == "" ? "" : ", ", $sformatf("%s %0d", key, outcomes[key])};
+  endtask
+
   // the frame on each port's pins at the core reset, by its start time, ends
   // with an error character when enough of it is left to reach the pins after
   // the reset
@@ -396,6 +494,7 @@ class hg_audit_tests;
     int between_dropped = 0;
     int between_handled = 0;
     string placed_text = "";
+    string rx_text;
     real ppm[8] = '{-200.0, -140.0, -80.0, -20.0, 40.0, 100.0, 160.0, 200.0};
     int rx_port = 6;
     virtual hg_xgmii_if link = rx_vif[rx_port];
@@ -609,10 +708,15 @@ class hg_audit_tests;
         tb_error($sformatf("port %0d: frame after the frames lost in its receive reset delivered to 0x%03x",
                            rx_port, env.model.expects[i].delivered));
 
+    // receive resets of idle ports, frames around the end of the link-up
+    run_rx_reset_rule(rx_text);
+    tests.queue_traffic(2);
+    tests.finish_and_check(streams);
+
     tests.results = $sformatf(
-        "ready %0d cycles after the core release, bus read %0d and host beat %0d cycles after the waiting write, %0d cut frames ended with an error character (%0d near their end not checked), XGMII starts by lane and receive edge after the READY edge at -200 to +200 ppm: %s, middle column %0d dropped %0d handled, in %0d resets",
+        "ready %0d cycles after the core release, bus read %0d and host beat %0d cycles after the waiting write, %0d cut frames ended with an error character (%0d near their end not checked), XGMII starts by lane and receive edge after the READY edge at -200 to +200 ppm: %s, middle column %0d dropped %0d handled, in %0d resets; after receive resets, by lane and receive edge: %s",
         ready_cycles, read_after, host_after, cut, near_end, placed_text, between_dropped,
-        between_handled, rounds);
+        between_handled, rounds, rx_text);
   endtask
 
   // TT frames of the four streams of port 2, sent from port 5 inside their windows
