@@ -6,6 +6,8 @@ class hg_audit_tests;
   int      ready_in_reset;
   string   ready_in_reset_first;
   longint  first_ready;
+  longint  bus_ready;
+  realtime bus_ready_edge;
   longint  write_address_cycle;
   longint  write_data_cycle;
   longint  read_cycle;
@@ -252,6 +254,7 @@ class hg_audit_tests;
     longint started = ctrl_vif.core_cycles;
     ready_in_reset = 0;
     first_ready = -1;
+    bus_ready = -1;
     write_address_cycle = -1;
     write_data_cycle = -1;
     read_cycle = -1;
@@ -259,8 +262,10 @@ class hg_audit_tests;
     while (write_address_cycle < 0 || write_data_cycle < 0 || (want_read && read_cycle < 0)
            || (want_host && host_cycle < 0)) begin
       longint cycle;
+      realtime falling;
       bit [3:0] ready;
       @(negedge ctrl_vif.clk_core);
+      falling = $realtime;
       #2;
       cycle = ctrl_vif.core_cycles;
       ready = {host_in_vif.tready, axil_vif.arready, axil_vif.wready, axil_vif.awready};
@@ -278,6 +283,10 @@ class hg_audit_tests;
         continue;
       end
       if (first_ready < 0 && ready != 0) first_ready = cycle;
+      if (bus_ready < 0 && ready[2:0] != 0) begin
+        bus_ready = cycle;
+        bus_ready_edge = falling - ctrl_vif.core_period / 2.0;
+      end
       if (write_address_cycle < 0 && axil_vif.awvalid && axil_vif.awready)
         write_address_cycle = cycle;
       if (write_data_cycle < 0 && axil_vif.wvalid && axil_vif.wready) write_data_cycle = cycle;
@@ -292,23 +301,139 @@ class hg_audit_tests;
                          ready_in_reset, ready_in_reset_first));
   endtask
 
-  // The start character in the word sampled at the first rising receive edge
-  // after the core edge that ends cycle, at which the first transfer is made.
-  // The port must be idle, so that the driver starts the frame on lane 0 of
-  // the first word it may use.
-  task aim_rx_frame(int port, longint cycle, hg_frame frame, output realtime target);
+  // The start character on the given lane of the word sampled at the given
+  // receive edge of the port, counted from the core edge that starts cycle.
+  // The port must be idle, so that the driver starts the frame in the first
+  // word it may use.
+  task aim_rx_frame(int port, longint cycle, int rx_edge, int lane, hg_frame frame);
     virtual hg_xgmii_if link = rx_vif[port];
+    realtime ready_edge;
     realtime negative;
     int words = 1;
     while (ctrl_vif.core_cycles < cycle - 40) @(negedge ctrl_vif.clk_core);
     @(negedge ctrl_vif.clk_core);
-    target = $realtime + ctrl_vif.core_period / 2.0
-        + real'(cycle - ctrl_vif.core_cycles) * ctrl_vif.core_period;
+    ready_edge = $realtime + ctrl_vif.core_period / 2.0
+        + real'(cycle - 1 - ctrl_vif.core_cycles) * ctrl_vif.core_period;
     @(negedge link.clk);
     negative = $realtime;
-    while (negative + real'(words) * link.period + link.period / 2.0 <= target) words++;
+    while (negative + real'(words) * link.period + link.period / 2.0 <= ready_edge) words++;
+    words += rx_edge - 1;
+    frame.force_lane = lane;
     frame.not_before = negative + real'(words) * link.period - env.drivers[port].link_delay - 1.0;
     env.drivers[port].send(frame);
+  endtask
+
+  // ready rule of the XGMII receivers: 0 dropped, 1 either, 2 handled
+  function int ready_rule(int lane, int rx_edge);
+    int middle = lane == 4 ? 1 : 2;
+    if (rx_edge < middle) return 0;
+    if (rx_edge == middle) return 1;
+    return 2;
+  endfunction
+
+  // receive edge of a start, counted from the core edge of STATUS.READY;
+  // 0 is the last edge at or before it
+  function int ready_edge_of(int port, hg_frame frame);
+    realtime sampled = frame.start_time - (frame.start_lane == 4 ? 3200.0 : 0.0);
+    return int'($ceil((sampled - bus_ready_edge) / rx_vif[port].period));
+  endfunction
+
+  // rule of the XGMII receivers after a receive reset: -1 lost without a
+  // count, 0 dropped, 1 either, 2 handled
+  function int rx_reset_rule(int lane, int rx_edge);
+    int middle = lane == 4 ? 6 : 7;
+    if (rx_edge <= 2) return -1;
+    if (rx_edge < middle) return 0;
+    if (rx_edge == middle) return 1;
+    return 2;
+  endfunction
+
+  // receive reset of one idle port, with the start character of the frame on
+  // the given lane of the word sampled at the given edge after the release
+  task place_after_rx_reset(int port, int rx_edge, int lane, hg_frame frame, output realtime released);
+    virtual hg_xgmii_if link = rx_vif[port];
+    @(negedge link.clk);
+    link.rst_n = 1'b0;
+    repeat (20) @(negedge link.clk);
+    frame.force_lane = lane;
+    frame.not_before = $realtime + real'(rx_edge) * link.period - env.drivers[port].link_delay - 1.0;
+    env.drivers[port].send(frame);
+    @(negedge link.clk);
+    link.rst_n = 1'b1;
+    released = $realtime;
+  endtask
+
+  // Ten receive resets of every port at once, each with one frame around the
+  // end of its link-up, so that every port has each placement. The frames
+  // miss the tables, so a frame handled normally is counted as MISS.
+  task run_rx_reset_rule(output string text);
+    int placement_lane[10] = '{0, 0, 0, 0, 0, 4, 4, 4, 4, 4};
+    int placement_edge[10] = '{2, 3, 6, 7, 8, 2, 3, 5, 6, 7};
+    int outcomes[string];
+    hg_frame placed[8];
+    realtime released[8];
+    hg_counter_t dropped_before[8];
+    hg_counter_t missed_before[8];
+
+    env.drain(100000000.0);
+    env.predicting = 1'b0;
+    for (int round = 0; round < 10; round++) begin
+      foreach (placed[port]) begin
+        env.api.read_counter(0, 16 * port + ReasonRxDropped, dropped_before[port]);
+        env.api.read_counter(0, 16 * port + ReasonMiss, missed_before[port]);
+      end
+      foreach (placed[port]) begin
+        automatic int index = port;
+        automatic int choice = (round + index) % 10;
+        placed[index] = env.make_frame(stream_mac(200 + index), index, 100);
+        fork
+          place_after_rx_reset(index, placement_edge[choice], placement_lane[choice], placed[index],
+                               released[index]);
+        join_none
+      end
+      foreach (placed[port]) wait (placed[port].start_time != 0.0);
+      #(2000000.0);
+      foreach (placed[port]) begin
+        int choice = (round + port) % 10;
+        int lane = placed[port].start_lane;
+        realtime sampled = placed[port].start_time - (lane == 4 ? 3200.0 : 0.0);
+        int rx_edge = int'($ceil((sampled - released[port]) / rx_vif[port].period));
+        int rule = rx_reset_rule(lane, rx_edge);
+        hg_counter_t dropped;
+        hg_counter_t missed;
+        longint dropped_frames;
+        longint missed_frames;
+        string seen;
+        env.api.read_counter(0, 16 * port + ReasonRxDropped, dropped);
+        env.api.read_counter(0, 16 * port + ReasonMiss, missed);
+        dropped_frames = longint'(dropped.frames - dropped_before[port].frames);
+        missed_frames = longint'(missed.frames - missed_before[port].frames);
+        seen = dropped_frames == 0 && missed_frames == 0 ? "not counted"
+            : dropped_frames == 1 && missed_frames == 0 ? "RX_DROPPED"
+            : dropped_frames == 0 && missed_frames == 1 ? "MISS"
+            : $sformatf("%0d RX_DROPPED and %0d MISS", dropped_frames, missed_frames);
+        tb_info($sformatf("port %0d: start on lane %0d sampled at receive edge %0d after the receive reset, %s",
+                          port, lane, rx_edge, seen));
+        if (lane != placement_lane[choice] || rx_edge != placement_edge[choice])
+          tb_error($sformatf("port %0d: start placed on lane %0d at receive edge %0d after the receive reset, aimed at lane %0d edge %0d",
+                             port, lane, rx_edge, placement_lane[choice], placement_edge[choice]));
+        if ((rule == -1 && seen != "not counted") || (rule == 0 && seen != "RX_DROPPED")
+            || (rule == 1 && seen != "RX_DROPPED" && seen != "MISS") || (rule == 2 && seen != "MISS"))
+          tb_error($sformatf("port %0d: start on lane %0d sampled at receive edge %0d after the receive reset counted as %s, expected %s",
+                             port, lane, rx_edge, seen,
+                             rule == -1 ? "no count" : rule == 0 ? "RX_DROPPED"
+                             : rule == 1 ? "RX_DROPPED or MISS" : "MISS"));
+        outcomes[$sformatf("lane %0d edge %0d %s", lane, rx_edge, seen)]++;
+
+        // a frame of the middle column is expected as it was counted
+        if (rule == -1) continue;
+        placed[port].before_ready = rule == 0 || (rule == 1 && seen == "RX_DROPPED");
+        void'(env.model.predict(placed[port], port));
+      end
+    end
+    env.predicting = 1'b1;
+    text = "";
+    foreach (outcomes[key]) text = {text, text == "" ? "" : ", ", $sformatf("%s %0d", key, outcomes[key])};
   endtask
 
   // the frame on each port's pins at the core reset, by its start time, ends
@@ -336,8 +461,8 @@ class hg_audit_tests;
 
   // Every reset alone, with transfers in the first cycle after it. A core
   // reset in mid-traffic with a bus write, a bus read of STATUS and a host
-  // frame waiting, a core reset with frames aimed at the first receive word
-  // after the core is ready, and a receive reset with frames that arrive
+  // frame waiting, core resets with frames on both sides of each receive
+  // edge of the ready rule, and a receive reset with frames that arrive
   // while it is held. The transmit reset is tested alone by
   // reset_tx_first_cycle.
   task run_reset_first_access();
@@ -358,12 +483,20 @@ class hg_audit_tests;
     bit [1:0] read_resp;
     hg_frame host_frame;
     hg_frame aimed[8];
-    realtime aimed_edge[8];
-    bit placed = 1'b0;
-    int attempts = 0;
-    realtime aimed_after[8];
-    string aimed_text = "";
-    int aimed_dropped = 0;
+    int placement_lane[6] = '{0, 0, 0, 4, 4, 4};
+    int placement_edge[6] = '{1, 2, 3, 0, 1, 2};
+    bit covered[8][6];
+    int choice[8];
+    int rounds = 0;
+    bit all_covered = 1'b0;
+    longint ready_offset;
+    int dropped_at[2][6];
+    int handled_at[2][6];
+    int between_dropped = 0;
+    int between_handled = 0;
+    string placed_text = "";
+    string rx_text;
+    real ppm[8] = '{-200.0, -140.0, -80.0, -20.0, 40.0, 100.0, 160.0, 200.0};
     int rx_port = 6;
     virtual hg_xgmii_if link = rx_vif[rx_port];
     hg_frame rx_cut;
@@ -371,6 +504,7 @@ class hg_audit_tests;
     hg_frame rx_across;
     hg_frame rx_next;
 
+    foreach (rx_vif[port]) rx_vif[port].period = 6400.0 * (1.0 + ppm[port] * 1.0e-6);
     tests.add_port_streams();
     tests.queue_traffic(5);
     env.drain(100000000.0);
@@ -447,10 +581,17 @@ class hg_audit_tests;
     tests.queue_traffic(3);
     tests.finish_and_check(streams);
 
-    // core reset alone, frames aimed at the first receive word after ready;
-    // the time of ready is that of the first reset, taken again until it holds
-    while (!placed && attempts < 3) begin
-      attempts++;
+    // core reset alone, a frame on every port at a lane and receive edge
+    // around the end of initialization, until every port has had each
+    // placement; the READY edge is predicted from the reset before
+    ready_offset = ready_cycles;
+    while (!all_covered && rounds < 10) begin
+      rounds++;
+      foreach (choice[port])
+        for (int step = 0; step < 6; step++) begin
+          choice[port] = (rounds + port + step) % 6;
+          if (!covered[port][choice[port]]) break;
+        end
       env.predicting = 1'b0;
       ctrl_vif.rst_core_n = 1'b0;
       env.bus.timeout_cycles = 40000;
@@ -468,7 +609,8 @@ class hg_audit_tests;
             automatic int index = port;
             aimed[index] = env.make_frame(stream_mac(100 + index), index, 100);
             fork
-              aim_rx_frame(index, release_cycle + ready_cycles, aimed[index], aimed_edge[index]);
+              aim_rx_frame(index, release_cycle + ready_offset, placement_edge[choice[index]],
+                           placement_lane[choice[index]], aimed[index]);
             join_none
           end
         end
@@ -478,40 +620,61 @@ class hg_audit_tests;
       foreach (aimed[port]) wait (aimed[port].start_time != 0.0);
       #(1000000.0);
       env.api.calibrate_time();
-      placed = first_ready == release_cycle + ready_cycles;
-      aimed_text = "";
-      aimed_dropped = 0;
       foreach (aimed[port]) begin
-        realtime ready_edge = aimed_edge[port]
-            - real'(release_cycle + ready_cycles - first_ready) * ctrl_vif.core_period;
+        int lane = aimed[port].start_lane;
+        int rx_edge = ready_edge_of(port, aimed[port]);
+        int rule = ready_rule(lane, rx_edge);
+        real after_ps = aimed[port].start_time - (lane == 4 ? 3200.0 : 0.0) - bus_ready_edge;
         hg_counter_t dropped;
-        aimed_after[port] = aimed[port].start_time - ready_edge;
-        if (placed && (aimed_after[port] <= 0.0 || aimed_after[port] > rx_vif[port].period))
-          tb_error($sformatf("port %0d: start sampled %.0f ps after the edge of the first transfer, not in the next receive word",
-                             port, aimed_after[port]));
+        hg_counter_t missed;
+        bit was_dropped;
+        string seen;
         env.api.read_counter(0, 16 * port + ReasonRxDropped, dropped);
-        if (port != 0) aimed_text = {aimed_text, ", "};
-        aimed_text = {aimed_text, $sformatf("%0d %.0f", port, aimed_after[port])};
-        if (dropped.frames != 0) aimed_text = {aimed_text, " dropped"};
-        if (placed && dropped.frames != 0) begin
-          aimed_dropped++;
-          tb_error($sformatf("port %0d: frame sampled %.0f ps after the first transfer of the core counted as RX_DROPPED, expected MISS",
-                             port, aimed_after[port]));
+        env.api.read_counter(0, 16 * port + ReasonMiss, missed);
+        was_dropped = dropped.frames != 0;
+        seen = dropped.frames == 1 && missed.frames == 0 ? "RX_DROPPED"
+            : dropped.frames == 0 && missed.frames == 1 ? "MISS"
+            : $sformatf("%0d RX_DROPPED and %0d MISS", dropped.frames, missed.frames);
+        tb_info($sformatf("port %0d: start on lane %0d sampled at receive edge %0d, %.0f ps after the READY edge, %s",
+                          port, lane, rx_edge, after_ps, seen));
+        if (lane == placement_lane[choice[port]] && rx_edge == placement_edge[choice[port]])
+          covered[port][choice[port]] = 1'b1;
+        if (rx_edge >= -1 && rx_edge <= 4) begin
+          if (was_dropped) dropped_at[lane / 4][rx_edge + 1]++;
+          else handled_at[lane / 4][rx_edge + 1]++;
         end
+        if (rule == 0 && seen != "RX_DROPPED")
+          tb_error($sformatf("port %0d: start on lane %0d sampled at receive edge %0d after the READY edge counted as %s, expected RX_DROPPED",
+                             port, lane, rx_edge, seen));
+        if (rule == 2 && seen != "MISS")
+          tb_error($sformatf("port %0d: start on lane %0d sampled at receive edge %0d after the READY edge counted as %s, expected MISS",
+                             port, lane, rx_edge, seen));
+        if (rule == 1 && seen != "RX_DROPPED" && seen != "MISS")
+          tb_error($sformatf("port %0d: start on lane %0d sampled at receive edge %0d after the READY edge counted as %s, expected RX_DROPPED or MISS",
+                             port, lane, rx_edge, seen));
+        if (rule == 1 && was_dropped) between_dropped++;
+        if (rule == 1 && !was_dropped) between_handled++;
 
-        // a frame that missed the first word is no part of the check
-        if (!placed) aimed[port].allow_extra = 16'(1 << ReasonRxDropped) | 16'(1 << ReasonMiss);
-        aimed[port].before_ready = aimed_after[port] <= 0.0;
+        // a frame of the middle column is expected as it was counted
+        aimed[port].before_ready = rule == 0 || (rule == 1 && was_dropped);
         void'(env.model.predict(aimed[port], port));
       end
+      ready_offset = bus_ready - release_cycle;
       env.predicting = 1'b1;
       tests.add_port_streams();
       tests.queue_traffic(2);
       tests.finish_and_check(streams);
+      all_covered = 1'b1;
+      foreach (covered[port, placement]) if (!covered[port][placement]) all_covered = 1'b0;
     end
-    if (!placed)
-      tb_error($sformatf("the core was never ready %0d cycles after the release again in %0d resets",
-                         ready_cycles, attempts));
+    if (!all_covered)
+      tb_error($sformatf("frames not placed at every lane and edge of the ready rule on every port in %0d resets",
+                         rounds));
+    foreach (dropped_at[index, slot])
+      if (dropped_at[index][slot] + handled_at[index][slot] != 0)
+        placed_text = {placed_text, placed_text == "" ? "" : ", ",
+                       $sformatf("lane %0d edge %0d %0d dropped %0d handled", 4 * index, slot - 1,
+                                 dropped_at[index][slot], handled_at[index][slot])};
 
     // receive reset of one port in mid-traffic, while the others forward
     for (int other = 0; other < 8; other++) begin
@@ -546,9 +709,15 @@ class hg_audit_tests;
         tb_error($sformatf("port %0d: frame after the frames lost in its receive reset delivered to 0x%03x",
                            rx_port, env.model.expects[i].delivered));
 
+    // receive resets of idle ports, frames around the end of the link-up
+    run_rx_reset_rule(rx_text);
+    tests.queue_traffic(2);
+    tests.finish_and_check(streams);
+
     tests.results = $sformatf(
-        "ready %0d cycles after the core release, bus read %0d and host beat %0d cycles after the waiting write, %0d cut frames ended with an error character (%0d near their end not checked), frames in the first receive word after the first transfer, port and ps after it: %s (%0d dropped), in %0d resets",
-        ready_cycles, read_after, host_after, cut, near_end, aimed_text, aimed_dropped, attempts);
+        "ready %0d cycles after the core release, bus read %0d and host beat %0d cycles after the waiting write, %0d cut frames ended with an error character (%0d near their end not checked), XGMII starts by lane and receive edge after the READY edge at -200 to +200 ppm: %s, middle column %0d dropped %0d handled, in %0d resets; after receive resets, by lane and receive edge: %s",
+        ready_cycles, read_after, host_after, cut, near_end, placed_text, between_dropped,
+        between_handled, rounds, rx_text);
   endtask
 
   // Shortest frames. With 0 to 2 bytes after the SFD and 5-byte gaps a frame
