@@ -812,8 +812,9 @@ and medium for a missed budget or target.
        lanes 0 and 4 from two edges before to four edges after the ready
        edge, receive clock 200 ppm slow, nominal and 200 ppm fast). It
        checks the zero-delay outcome at every edge and fails when the ready
-       synchronizer has three stages. Top-level test ``reset_first_access``, a
-       known failure until its frames are placed by the rule.
+       synchronizer has three stages. Top-level test ``reset_first_access``
+       (frames on both sides of every edge of the rule on every port, after
+       core and receive resets).
    * - R7-20
      - The same sentence had a frame handled normally from the first cycle
        after a receive reset. The receiver leaves reset two edges after
@@ -858,6 +859,7 @@ and medium for a missed budget or target.
        ``a_rx_pending_no_overflow`` with the 8-bit count. Top-level tests
        ``reset_core``, ``reset_rx``, ``counter_carry``,
        ``counter_snapshot``, ``mac_errors``, ``registers`` and
-       ``register_access`` pass. No top-level test drops frames through
-       the sweep. ``make synth-unit UNIT=hg_mgmt`` gives 65,013 cells and
+       ``register_access`` pass, and ``rx_dropped_init`` drops about 1,100
+       frames per port through the sweep, which the 8-bit count missed by
+       512 on every port. ``make synth-unit UNIT=hg_mgmt`` gives 65,013 cells and
        37,301 um2, with +486.0 ps of setup and +11.3 ps of hold.
