@@ -167,9 +167,13 @@ own checks.
        again.
    * - ``reset_core``, ``reset_tx``, ``reset_rx``
      - Each clock domain's reset alone in mid-traffic, frames before and
-       after checked. After the core and receive resets a transfer is made in
-       the first cycle after the reset ends (``reset_tx_first_cycle`` does
-       this for the transmit reset).
+       after checked. After the core reset a transfer is made in the first
+       cycle after the reset ends. After a receive reset the next frame is
+       queued as the reset is released, behind what is left of the cut
+       frame, so it starts about 92 receive cycles later
+       (``reset_first_access`` places frames at the first receive edges
+       after the release, and ``reset_tx_first_cycle`` makes the first
+       transfer after the transmit reset).
    * - ``ecc_multicast``
      - Single and double-bit errors injected into buffer data of a multicast
        frame, error characters on every copy, logs, counters and free cells.

@@ -743,7 +743,7 @@ class hg_tests;
       link.rst_n = 1'b0;
       repeat (20) @(negedge link.clk);
 
-      // the next frame starts in the word sampled with the reset released
+      // the next frame is queued as the reset is released
       after.not_before = $realtime + link.period - 1.0;
       env.drivers[port].lanes.delete();
       env.drivers[port].send(after);
