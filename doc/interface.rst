@@ -203,6 +203,10 @@ A frame starts with the start character (0xFB, control) on lane 0 or lane 4,
 followed by six 0x55 bytes and the SFD (0xD5). A frame whose preamble or SFD
 differs is not received, and it is counted as ``RX_DROPPED``. The frame ends at
 the terminate character (0xFD). The last four bytes before it are the FCS.
+Every frame whose start character follows the previous terminate by at least
+5 bytes, the smallest gap that IEEE 802.3 lets a receiver see, is received. A
+start that follows a terminate more closely can be lost without being
+counted.
 
 .. list-table:: Receive errors
    :header-rows: 1
