@@ -861,3 +861,37 @@ and medium for a missed budget or target.
        ``register_access`` pass. No top-level test drops frames through
        the sweep. ``make synth-unit UNIT=hg_mgmt`` gives 65,013 cells and
        37,301 um2, with +486.0 ps of setup and +11.3 ps of hold.
+   * - R7-22
+     - The whole design missed setup at the slow corner by 147.7 ps (total
+       -123.9 ns), on paths from the round robin turn of the lower-class
+       selection through the deficit compare, the pick and the commit to
+       ``deq_valid_o``, then through the pop and the link read of the queue
+       manager to the write enable of the link RAM macro (arrival
+       1,836.7 ps, required 1,689.0 ps). Each unit met the 20 % port budget
+       alone, but the path crossed from the egress lane into the queue
+       manager without a register.
+     - medium
+     - The pop (``deq_valid_o``, ``deq_queue_o``) leaves the lower-class
+       selection from flops, one cycle after the commit or gap drop that
+       takes the head. The head register hides the taken head after the
+       take and again after the pop, while the queue manager still shows
+       it, and the queue counts as fetching in the cycle of its pop and for
+       the three cycles after it. A strict-priority queue therefore holds
+       back the classes below it for four cycles after a take instead of
+       three, and the round robin holds its turn and deficit as long. The
+       next frame of the same queue is offered one cycle later than before.
+       The pop inputs of the queue manager now come from flops, so no
+       register was added there.
+     - Assertions ``a_deq_is_taken``, ``a_deq_takes_offer``,
+       ``a_no_pop_before_update`` and ``a_pop_shown`` on the cycle of the
+       pop, and ``a_drr_not_past_fetch`` on the longer window, checked in
+       the dispatch unit testbench (both configurations), in the top-level
+       tests below and to 20 cycles in ``formal-overlap-invariants``.
+       ``formal-overlap-prove``, ``-bmc``, ``-narrow`` and ``-cover`` pass.
+       Top-level tests ``class_wait_drr``, ``class_order``,
+       ``throughput_mix``, ``throughput_random``, ``line_rate_64``,
+       ``forwarding``, ``tt_guard``, ``tt_accuracy`` and
+       ``buffer_exhaustion``. ``make synth-unit UNIT=hg_egress_lane``: setup
+       +174.9 ps and hold +2.2 ps at the slow corner, setup +769.9 ps at the
+       fast corner. Neither the whole design nor the queue manager was
+       synthesized again.

@@ -77,29 +77,50 @@ module hg_lower_select
 
   // The heads are taken through a register, so no path runs from the queue
   // manager's head flops through the selection and back to its pop inputs.
-  // A popped head is hidden in the cycle in which the queue manager hides it,
-  // and a head that was not popped does not change, so the register never
-  // offers a frame that has left its queue.
+  // The pop leaves from flops a cycle after the commit or gap drop that takes
+  // the head, so the queue manager still shows that head for one cycle. The
+  // register hides it both after the take and after the pop, and a head that
+  // was not popped does not change, so the register never offers a frame
+  // that has left its queue.
   hg_qhead_t [HG_QUEUES-1:0] head_q;
+  logic                      take;
+  hg_queue_t                 take_queue;
+  logic                      pop_q;
+  hg_queue_t                 pop_queue_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_q <= '0;
     end else begin
       head_q <= qhead_i;
-      if (deq_valid_o) head_q[deq_queue_o].valid <= 1'b0;
+      if (take) head_q[take_queue].valid <= 1'b0;
+      if (pop_q) head_q[pop_queue_q].valid <= 1'b0;
     end
   end
 
-  // After a pop the head stays hidden for HEAD_FETCH_CYCLES while the queue
-  // manager reads and decodes the next link word and the head register takes
-  // it. Only a head that is still invalid afterwards means an empty queue, so
-  // a queue in that window is treated as holding a frame.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pop_q       <= 1'b0;
+      pop_queue_q <= '0;
+    end else begin
+      pop_q       <= take;
+      pop_queue_q <= take_queue;
+    end
+  end
+
+  assign deq_valid_o = pop_q;
+  assign deq_queue_o = pop_queue_q;
+
+  // A taken head stays hidden in the cycle of its pop and for
+  // HEAD_FETCH_CYCLES after it, while the queue manager reads and decodes the
+  // next link word and the head register takes it. Only a head that is still
+  // invalid afterwards means an empty queue, so a queue in that window is
+  // treated as holding a frame.
   logic [HG_QUEUES-1:0][1:0] refill_q;
   logic [HG_QUEUES-1:0]      fetching;
 
   for (genvar q = 0; q < HG_QUEUES; q++) begin : g_fetching
-    assign fetching[q] = refill_q[q] != '0;
+    assign fetching[q] = refill_q[q] != '0 || (pop_q && pop_queue_q == hg_queue_t'(q));
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -226,8 +247,8 @@ module hg_lower_select
     end
   end
 
-  assign deq_valid_o     = commit || drop_taken;
-  assign deq_queue_o     = drop_valid ? drop_queue : pick_queue;
+  assign take            = commit || drop_taken;
+  assign take_queue      = drop_valid ? drop_queue : pick_queue;
 
   assign commit_o        = commit;
   assign commit_launch_o = pick.is_sync || floor_i;
@@ -279,16 +300,23 @@ module hg_lower_select
   end
 
   // queue handshake
+  hg_cell_t pop_handle;
+
+  assign pop_handle = qhead_i[deq_queue_o].handle;
+
   `HG_INVARIANT(a_deq_head_valid, clk_i, rst_ni, !deq_valid_o || qhead_i[deq_queue_o].valid)
-  `HG_INVARIANT(a_deq_is_taken, clk_i, rst_ni, deq_valid_o == (offer_valid_o && offer_ready_i))
+  `HG_INVARIANT(a_take_is_accepted, clk_i, rst_ni, take == (offer_valid_o && offer_ready_i))
+  `HG_ASSERT_NEXT(a_deq_is_taken, clk_i, rst_ni, 1'b1, deq_valid_o == $past(take))
+  `HG_ASSERT_NEXT(a_deq_takes_offer, clk_i, rst_ni, take, deq_queue_o == $past(take_queue)
+                  && pop_handle == $past(offer_o.handle))
   `HG_INVARIANT(a_launch_sync_or_floor, clk_i, rst_ni,
                 !pick_offer || offer_o.launch_valid == (pick.is_sync || floor_i))
   `HG_INVARIANT(a_commit_guarded, clk_i, rst_ni, !commit || (commit_ready_i && $signed
                 ({2'b00, pick.length}) <= limit_i))
   `HG_INVARIANT(a_drop_over_gap, clk_i, rst_ni, !drop_taken || (gap_enable_i && over[drop_queue]))
-  `HG_ASSERT_NEXT(a_no_pop_before_update, clk_i, rst_ni, deq_valid_o, !deq_valid_o)
+  `HG_ASSERT_NEXT(a_no_pop_before_update, clk_i, rst_ni, take, !take)
   `HG_ASSERT_NEXT(a_pop_shown, clk_i, rst_ni, deq_valid_o, !qhead_i[$past(deq_queue_o)
-                  ].valid || qhead_i[$past(deq_queue_o)].handle != $past(offer_o.handle))
+                  ].valid || qhead_i[$past(deq_queue_o)].handle != $past(pop_handle))
 
   for (genvar q = 0; q < HG_QUEUES; q++) begin : g_head_check
     `HG_INVARIANT(a_head_current, clk_i, rst_ni, !head_q[q].valid || head_q[q] == qhead_i[q])
