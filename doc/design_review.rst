@@ -888,7 +888,8 @@ and medium for a missed budget or target.
        the dispatch unit testbench (both configurations), in the top-level
        tests below and to 20 cycles in ``formal-overlap-invariants``.
        ``formal-overlap-prove``, ``-bmc``, ``-narrow`` and ``-cover`` pass.
-       Top-level tests ``class_wait_drr``, ``class_order``,
+       Top-level tests ``class_wait_drr``, ``class_order`` (``TEST_SEED``
+       1, 2, 3, 5, 7 and 9, and mutant M45 still fails it),
        ``throughput_mix``, ``throughput_random``, ``line_rate_64``,
        ``forwarding``, ``tt_guard``, ``tt_accuracy`` and
        ``buffer_exhaustion``. ``make synth-unit UNIT=hg_egress_lane``: setup
