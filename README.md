@@ -165,7 +165,7 @@ corner. Targets are the requirements'.
 | 69-byte frames on all eight ports | line rate | 14.032 to 14.046 Mframes/s per port, none lost | `make test-line_rate_69` |
 | Ingress timestamp error, links drifting by ppm | within 5.2 ns | +0.79 to +3.08 ns | `make test-timestamps` |
 | Residence time added to forwarded sync frames under load, time set while queued | within 6.4 ns | worst 2.65 ns | `make test-sync_residence` |
-| Core clock, post-synthesis, per unit | 575 MHz | ten of the eleven units synthesized alone meet setup at the slow corner, least slack +37.1 ps; `hg_egress_lane` fails by 31.1 ps on a path from input to output port (table in `syn/README.md`) | `make synth-unit UNIT=...` |
+| Core clock, post-synthesis, per unit | 575 MHz | all twelve units synthesized alone meet setup at the slow corner, least slack +42.8 ps (`hg_sync`); table in `syn/README.md` | `make synth-unit UNIT=...` |
 | Planted one-line faults caught | 30, at most two waived | 43 rows: 39 killed, 2 proved equivalent (M07 by eqy, M05 at its outputs by a miter), 2 waived | `make mutants` |
 | RTL lines and branches run by all tests, and the test plan's cover points | 90% of lines and of branches, every cover point | 99.1% of lines, 98.0% of branches, 45 of 45 cover points | `make coverage` |
 
@@ -186,46 +186,36 @@ Each property also runs as concurrent SVA in every top-level test
 `hg_tb_epoch_check.sv`, `hg_tb_guard_check.sv` and `hg_tb_slot_check.sv`).
 
 Synthesis, layout and gate-level results per unit, each with its make
-target, are tabulated in `syn/README.md`. Ten of the eleven units of
-`hg_top` synthesized alone at production size meet setup at the slow corner
-after pre-placement buffering, with the least slack in `hg_buffer_manager`
-(+37.1 ps). `hg_egress_lane` fails by 31.1 ps on a path from its input
-`qhead_i` through the lower-class selection to its output `fetch_o`, timed
-with the budget of 20 % of the period at each port, and its worst path
-between flops has +315.4 ps. After synthesis, with ideal clocks, hold fails
-only at flops of `hg_mac` that drive its output ports directly (-25.5 ps).
+target, are tabulated in `syn/README.md`. Every unit of `hg_top`
+synthesized alone at production size meets setup at the slow corner after
+pre-placement buffering, with the least slack in `hg_sync` (+42.8 ps), and
+hold fails only at flops of `hg_mac` that drive its output ports directly
+(-25.5 ps, with ideal clocks). The whole design fails setup by 147.7 ps on a
+path between two units (see Sign-off).
 
 ## Sign-off
 
-The design is not signed off for release 1.0. The whole design has not been
-synthesized on the current sources, `hg_egress_lane` synthesized alone fails
-setup at a path between two of its ports, and several units have not passed
-layout.
+The design is not signed off for release 1.0. The whole design fails setup
+at the slow corner by 147.7 ps on a path between two units, the layouts of
+`hg_policer`, `hg_classifier` and `hg_mgmt` fail after two attempts each,
+`hg_buffer_manager` has had one layout attempt, and most passing layouts ran
+on older sources.
 
 | Step | Result | Make target |
 |---|---|---|
-| Whole design synthesized and timed at full size | not run on the current sources; the last run, on the sources before the one-hot held-cell selects, failed setup at the slow corner by 388.9 ps after pre-placement buffering (1,167,890 cells, 836,501 um2) and hold by 20.8 ps at the fast corner at output ports | `make synth` |
-| Units synthesized alone at full size | ten of the eleven units meet setup at the slow corner, the least slack +37.1 ps (`hg_buffer_manager`); `hg_egress_lane` fails by 31.1 ps from its input `qhead_i` to its output `fetch_o` under the port budgets; `hg_scrubber` and `hg_host_port` are synthesized only by their layouts | `make synth-unit UNIT=...` |
-| Layout of `hg_scrubber`, `hg_host_port`, `hg_mac`, `hg_time_base`, `hg_reconfig`, `hg_ingress_port`, `hg_sync` and `hg_egress_lane` (dispatch tables at 1,024 entries) | each passes: every net routed, 0 router DRC violations, no negative setup or hold slack at either corner (table in `syn/README.md`); `hg_egress_lane` was laid out on the sources before the lower-class hold after a step | `make pnr-unit UNIT=...` |
-| Layout of `hg_policer` | fails after two attempts: global routing overflowed at the general settings, and with the settings of `hg_mac` detailed routing outgrew the machine's 23 GB at 20 % of its first pass (setup -110.5 ps after global routing) | `make pnr-unit UNIT=hg_policer` |
-| Layout of `hg_classifier` | fails after two attempts: detailed placement left 523 cells unplaced at the general settings, and with a longer placement move the clock tree's legalization left 77 cells unplaced among its 232 register files (setup -540.3 ps after placement) | `make pnr-unit UNIT=hg_classifier` |
-| Layout of `hg_queue_manager` at 512 cells, 64 streams and two ports | passes | `make pnr-unit UNIT=hg_queue_manager` |
-| Layout of `hg_buffer_manager` and `hg_mgmt` at reduced sizes | not finished; the first layout of `hg_mgmt` was stopped for lack of memory while another routing ran beside it | `make pnr-unit UNIT=...` |
-| Reduced netlist started from X in Icarus leaves reset with every control output known | passes on the netlist of the current sources, `READY` at core cycle 542 | `make gl-reset` |
-| Reduced netlist passes the gate-level forwarding test | passes on the netlist of the current sources, 5 of 5 frames in 1,660 core cycles | `make gl-forwarding` |
-| The same two tests on the RTL at the reduced sizes | both pass, `READY` at core cycle 542, 5 of 5 frames | `make gl-rtl` |
+| Whole design synthesized and timed at full size | fails: 1,219,176 cells, 2,571 register files, 842,827 um2, setup -147.7 ps at the slow corner (total -123.9 ns) from the round robin turn of a port's lower-class selection through its queue pop into the link RAM of that port's queue; hold -25.5 ps at the fast corner only at output ports driven straight from a flop, with ideal clocks. The queue pop now leaves the lower-class selection from a register, which breaks the worst path. Six more path families inside single units fail in the whole design (Known issues), and it has not been synthesized again. | `make synth` |
+| Units synthesized alone at full size | all twelve meet setup at the slow corner, the least slack +42.8 ps (`hg_sync`); hold fails only at the output port flops of `hg_mac` (-25.5 ps) | `make synth-unit UNIT=...` |
+| Layout on the current sources | `hg_scrubber`, `hg_host_port`, `hg_mac` and `hg_time_base` pass: every net routed, 0 router DRC violations, no negative setup or hold slack at either corner | `make pnr-unit UNIT=...` |
+| Layout on older sources | `hg_reconfig`, `hg_ingress_port`, `hg_sync`, `hg_egress_lane` (1,024 dispatch entries) and `hg_queue_manager` (512 cells, 64 streams, two ports) passed, and each must be laid out again | `make pnr-unit UNIT=...` |
+| Layout of `hg_policer`, `hg_classifier` and `hg_mgmt` (64 streams) | fail after two attempts each: the detailed routing of `hg_policer` and `hg_mgmt` did not fit in the machine's 23 GB, and the placement of `hg_classifier` left cells unplaced among its 232 register files | `make pnr-unit UNIT=...` |
+| Layout of `hg_buffer_manager` at 512 cells | one attempt, stopped in global routing; its failing path after clock tree synthesis has since been registered | `make pnr-unit UNIT=hg_buffer_manager` |
+| Reduced netlist started from X in Icarus leaves reset with every control output known | passes, `READY` at core cycle 542, on the netlist of the sources before the registered queue pop | `make gl-reset` |
+| Reduced netlist passes the gate-level forwarding test | passes, 5 of 5 frames in 1,660 core cycles, on the same netlist | `make gl-forwarding` |
+| The same two tests on the RTL at the reduced sizes | both pass, `READY` at core cycle 542, 5 of 5 frames in 1,660 core cycles | `make gl-rtl` |
 
 `make pnr` lays out every unit of `hg_top` but the reset synchronizers and
-the transmit cycle counter, one at a time from the one `config.mk` and SDC.
-`hg_buffer_manager`, `hg_queue_manager` and `hg_mgmt` are above 40,000 cells
-and are laid out at reduced sizes: 512 cells for the buffer, 512 cells, 64
-streams and two ports for the queue manager and 64 streams for the
-management unit. `hg_egress_lane`, at 51,219 cells after layout, is laid out
-at production size. Each routed unit is timed with its extracted parasitics
-and propagated clocks at both corners, and `syn/check_layout.py` fails it
-when the flow did not finish or a report is missing, on any unrouted net,
-router DRC violation or negative slack, on a clock at another period, and
-on an unconstrained port or register. The reduced netlist of the gate-level
+the transmit cycle counter, one at a time from the one `config.mk` and SDC,
+at the sizes given in `syn/README.md`. The reduced netlist of the gate-level
 targets has two ports, 512 cells, 16 streams, 8 buckets and 16 entries
 (`make gl-synth`).
 
@@ -233,21 +223,27 @@ targets has two ports, 512 cells, 16 streams, 8 buckets and 16 entries
 
 | Item | Reason |
 |---|---|
-| `make synth` on the whole design | Not closed after two attempts. The better run, on older sources, failed setup at the slow corner by 188.8 ps at a path that has since been fixed. The second, on the sources before the one-hot held-cell selects, synthesized the whole design at production size to 1,167,890 cells and 2,571 register files (836,501 um2) in 3 h 48 min with a peak of 8.6 GB, and failed setup by 388.9 ps (total -1,475.4 ns) and hold at the fast corner by 20.8 ps at output ports. Its three worst setup paths ran from the registered queue select of queue port 0 to its per-queue, per-ingress-port held-cell counts through a chain of some thirty fanout buffers, and the report does not list the paths behind them. Each held-cell counter now adds and subtracts under its own registered one-hot select, and the queue port (+338.1 ps) and queue manager (+186.7 ps) synthesized alone meet setup, but the whole design has not been synthesized again. A miter of the queue port before and after that change, run outside the repository at production size, proved its outputs equal cycle for cycle by k-induction, with both copies reading one model of the link RAM and their unreset registers starting equal. |
-| `make pnr` | Not passed. `hg_scrubber`, `hg_host_port`, `hg_mac`, `hg_time_base`, `hg_reconfig`, `hg_ingress_port`, `hg_sync` and `hg_egress_lane` pass. `hg_mac` passes with a hold repair margin, at +3.0 ps of hold at the fast corner. `hg_policer` and `hg_classifier` fail after two attempts each (rows in the layout table of `syn/README.md`). `hg_queue_manager` passes at its reduced size. `hg_mgmt` at its reduced size fails after two attempts: its detailed routing grew by about 7 GB for each tenth of its first pass and finished neither time (best figures after global routing, setup +113.7 ps and hold -2.4 ps). The layout of `hg_buffer_manager` at its reduced size has had one attempt, stopped in global routing, and it failed setup by 252.3 ps after clock tree synthesis at the share lookup of buffer admission. The detailed routing of a unit holds 7 to 21 GB on this machine and grows through its first pass, so only one runs at a time, and `hg_egress_lane` at production size (18.9 GB) needs the machine to itself. Its layout predates the lower-class hold after a step, which adds a flop and a gate to the guard inputs, and its synthesis alone on the current sources fails setup by 31.1 ps at a path from input to output port (`make synth-unit UNIT=hg_egress_lane`), so the lower-class selection between `qhead_i` and `fetch_o` needs a register or a smaller budget agreed with the queue manager. |
+| `make synth` on the whole design | Not closed after three attempts. The last, on the sources before the changes R7-15 to R7-22 of the design review, synthesized the whole design to 1,219,176 cells and 2,571 register files (842,827 um2) in 1 h 49 min and failed setup at the slow corner by 147.7 ps (total -123.9 ns). Its worst paths run from the round robin turn of a port's lower-class selection through the deficit compare, the commit and the queue pop into the link RAM write enable of that port's queue, from `hg_egress_lane` into `hg_queue_manager` without a register, so the port budgets of each unit alone hide them. A timing query on the same netlist after the same buffering finds, among its 2,000 worst endpoints, these path families: the queue pop from a port's lower-class selection into the link RAM of its queue (-147.7 ps, 916 endpoints), the read-modify-write of the RC policer's state RAM (-140.4 ps, 68), the ingress lookup (-98.9 ps, 5), the decoded queue select of a queue port into its pending and held-cell counts (-69.6 ps, 227), the collection number of the sync unit into its collector (-56.7 ps, 477), the read-modify-write of the TT slot RAM (-48.0 ps, 305) and the return split of buffer admission (-42.6 ps, 2). Only the first crosses between units. The others meet setup in their units synthesized alone, so the estimate for the whole design is the stricter one. The queue pop now leaves the lower-class selection from a register, so that path now ends at a flop in each unit. The other families have no fix yet, and the whole design has not been synthesized again. Hold fails by 25.5 ps at the fast corner only at output ports driven straight from a flop, with ideal clocks. |
+| `make pnr` | Not passed. `hg_scrubber`, `hg_host_port`, `hg_mac` and `hg_time_base` pass on the current sources, `hg_mac` with a hold repair margin (+5.7 ps of hold at the fast corner). `hg_reconfig`, `hg_ingress_port`, `hg_sync`, `hg_egress_lane` and `hg_queue_manager` (at its reduced size) passed on older sources and must be laid out again. `hg_policer`, `hg_classifier` and `hg_mgmt` (at its reduced size) fail after two attempts each (rows in the layout table of `syn/README.md`): the detailed routing of `hg_policer` and `hg_mgmt` grew past the machine's 23 GB in its first pass, and the placement of `hg_classifier` left cells unplaced among its 232 register files. The layout of `hg_buffer_manager` at its reduced size has had one attempt, stopped in global routing, which failed setup by 252.3 ps after clock tree synthesis at the share lookup of buffer admission, since registered. A detailed routing holds 6 to 21 GB on this machine, so only one runs at a time, and `hg_egress_lane` at production size (18.9 GB) needs the machine to itself. |
 | Gate-level tests | The top-level testbench of `dv/tb` needs eight ports and is not run on a netlist. The reduced netlist runs only `make gl-reset` and `make gl-forwarding`, without delays. |
-| Hold at output ports | -25.5 ps (total -2,220.9 ps) in `hg_mac` at `rx_count_gray_o`, `xgmii_txd_o` and `xgmii_txc_o`, on flops that drive an output port directly, after synthesis with ideal clocks. The output delays count from the clock's arrival at a flop of the unit, so in layout these ports need about 64 ps of path after their flop, which hold repair adds (+3.0 ps in the layout of `hg_mac`). |
+| Hold at output ports | -25.5 ps (total -2,220.9 ps) in `hg_mac` at `rx_count_gray_o`, `xgmii_txd_o` and `xgmii_txc_o`, on flops that drive an output port directly, after synthesis with ideal clocks. The output delays count from the clock's arrival at a flop of the unit, so in layout these ports need about 64 ps of path after their flop, which hold repair adds (+5.7 ps in the layout of `hg_mac`). |
 | Queue discard double fault | A multicast frame whose copies are discarded in two queues, by two independent uncorrectable queue link errors while it is queued on both, is counted by both discards. `LOST_CELLS` then reads up to that frame's cells too high while other frames are in use, and the admission charge of its ingress port and class up to as many cells too low. Both are exact again once the buffer drains. The limits are specified under Queue link errors and checked by `queue_ecc_double_fault`. |
-| Bounded proofs | Buffer conservation passes to depth 32, the overlap check that the entry resolved next lies after the lower-class frames ahead of it to depth 28 (32 in a narrowed environment), the dispatcher's own invariants to depth 20 and `hg_slots.sby` to depth 18. The guard arithmetic, the epoch properties, the cuckoo move check, the slot outcome checks and the overlap checks on guarded commits and sent TT frames are proved by k-induction. The resolution check and the dispatcher's invariants cannot be proved in a harness that bounds neither the slot answer nor the egress port's acceptance: an entry held about 2^31 ns behind a scrub discard reaches the 32-bit compare with a wrapped time, and with the egress port always ready the wire projection can run ahead of time without bound. The buffer proof would need invariants over its linked free lists, which are not written. The proofs read the RTL with `SYNTHESIS` defined, so the RTL's own concurrent `HG_ASSERT` properties are checked only in simulation, and only the `HG_INVARIANT` forms and the harness assertions are proved. Each `.sby` file gives its reason. |
+| Bounded proofs | Buffer conservation passes to depth 32, the overlap check that the entry resolved next lies after the lower-class frames ahead of it to depth 28 (32 in a narrowed environment), the dispatcher's own invariants, with an egress port that pauses a cycle after each fetch it takes as the real one does, to depth 20, and `hg_slots.sby` to depth 18, because its harness knows the watched frame only by its handle, which repeats after 8,192 enqueues. The guard arithmetic, the epoch properties, the cuckoo move check, the slot outcome checks (with the slot service's held fetch) and the overlap checks on guarded commits and sent TT frames are proved by k-induction. The resolution check and the dispatcher's invariants cannot be proved in a harness that bounds neither the slot answer nor the egress port's acceptance: an entry held about 2^31 ns behind a scrub discard reaches the 32-bit compare with a wrapped time, and with the egress port always ready the wire projection can run ahead of time without bound. The buffer proof would need invariants over its linked free lists, which are not written. The proofs read the RTL with `FORMAL` defined, which turns the assertions of every module in a harness into clocked immediate ones, so they are proved or bounded together with the harness properties. Each `.sby` file gives its reason. |
+| Fetch offers of lower classes | The slot service keeps an offered TT frame asserted and unchanged until the egress port takes it, which the slot outcome proof checks. A lower-class offer of the dispatcher may still change, or give way to a TT offer, while it is not taken. This is safe because the egress port reads a fetch only in the cycle in which it accepts it, and no proof states that rule at the egress port. |
+| Table command cycles left open | The specification gives no completion cycle for `INSERT`, `DELETE`, `LOOKUP`, `STREAM_READ` or a `STREAM_WRITE` refused as `LOCKED`, and no cycle for `WRITE_REFUSED` of a refused entry or `TABLE_LENGTH` write, which the design sets in the cycle the schedule block takes the write, two cycles before the write is performed. `table_status_cycles` accepts every cycle the specification allows. A clear of an interrupt status bit set in the cycle of its write, or earlier, cannot be placed on the bus, so the set-versus-clear rule is not tested for those bits, nor for `INSERT` refused as `FULL` or a `LOCKED` write caused by an armed commit. |
+| Cycle lengths that do not divide 2^64 | When the cluster cycle does not divide 2^64, the last cycle before the wrap of synchronized time is cut short. A TT frame admitted in that cycle and served by an entry after the wrap is compared by its cycle number, floor((2^64 - 1) / L) mod 2^32, against 0 as a signed difference, so it can be discarded as `TT_LATE` or keep its slot, and the specification does not say which. `policing_wrap_short_cut` gives every frame admitted before the wrap an entry before it. |
+| Empty received frames | A frame that ends four bytes or fewer after its SFD is stored and counted with length 0 (specified). The MAC unit testbench and `policing_wrap_short_cut` send such frames, but never while the receive FIFO is full. |
+| Short receive gaps | The receiver loses without counting a frame whose start character follows a terminate by fewer than 4 bytes when it starts on lane 4 in the terminate's word, or on lane 0 after a frame that started on lane 4. The specification only promises frames that follow a terminate by at least 5 bytes, the IEEE 802.3 minimum at a receiver. `rx_dropped_init` sends its frames 5 bytes apart, with starts on both lanes. |
+| Lower-class head fetch | The lower-class selection assumes that a queue shows its next head three cycles after its pop (`HEAD_FETCH_CYCLES`), and no assertion ties that count to the queue manager, so a longer fetch there would let a lower class pass a queued frame again. The deficit round robin adds one quantum per turn, and a turn takes three to four core cycles, so quanta that add up to less than about 9 bytes, or a quantum under about 7 bytes while the other queue is empty, leave the port idle between frames (a 9,216-byte frame behind a quantum of 1 byte waits about 48 us). The specification sets no lower bound on the quanta. |
 | Lower-class frames across a step | A lower-class frame committed before a step, a time set or a cycle length change was guarded against the old timeline and keeps its place on the wire, so an entry due within about 7.4 us of that instant can still start late (counted `LATE_LAUNCH`; a sync frame is then cut, as `sync_late_launch` shows). Frames committed after it wait until the seek ends and are guarded (`step_guard`), and entries 12,288 ns or more after the position is valid again are on time. After a time set, or while the rate is corrected, the guard can be up to 1 ns stricter than its written rule (specified). |
 | Buffer refusals judged within bounds | The reference model judges every frame that buffer admission may refuse in the nine tests that overload BE0 on purpose, against a high and a low bound of the cells charged to its ingress port and class and to the shared pool. The cycles of the decision and of the release are not visible at the XGMII, so frames between the bounds may go either way. Each test prints how many there are, for example 6,361 of 18,895 in `tt_accuracy` and 245 of 280 in `buffer_exhaustion`, where no frame is bound to be refused. The low bound releases a copy's cells 400 ns before its start at the XGMII, the earliest its egress port can have read its last cell. |
 | Power-up on other seeds | The XGMII transmit pin register takes the transmitter's asynchronous reset and drives idle. In silicon the pins are idle from the assertion of `rst_tx_ni`. In a two-state simulation whose reset synchronizer starts low they are idle from the first transmit clock edge, because no falling edge reaches the flops below it, and core-domain outputs likewise reach their reset values at the first core clock edge. `forwarding`, `registers`, `sync_checks` and `tt_guard` pass with `TEST_SEED` 2, 3, 5, 7 and 9, and every top-level test passed with seed 7 before `step_guard` and `sync_step_collections` were added. `make test` and `make ci` run seed 1. A frame whose terminate word is on the pins when the transmit reset asserts is counted `SENT` although the word is cut (specified), and the reference model does not follow that rule, because no test resets in the first half of that cycle. |
-| Synchronization closes in the tests | The sync environment takes every close point and `SYNC_COLLECTION` from the marks of the test's enables, sets and judged steps, for a mark below D and a step of any size (`sync_step_collections` steps back by 12 us and forward by 32 us with D = 30 us, and judges closes at D after sets to 2 us and 1 us). A step is assumed to take effect 39 core cycles after its close. No test makes a step back of D or more, and the specification does not say what a step back below time 0 does. `tt_late_full_empty`, `reconfig_corners` and `reconfig_refusals` follow the closes but do not check `SYNC_COLLECTION`. |
+| Synchronization closes in the tests | The sync environment takes every close point and `SYNC_COLLECTION` from the marks of the test's enables, sets and judged steps, for a mark below D and a step of any size (`sync_step_collections` steps back by 12 us and forward by 32 us with D = 30 us, and judges closes at D after sets to 2 us and 1 us). `sync_step_back_delay` steps back by more than D and by more than L + D, and `sync_step_below_zero` below time 0, which the time base takes modulo 2^64. A step is assumed to take effect 39 core cycles after its close. `tt_late_full_empty`, `reconfig_corners` and `reconfig_refusals` follow the closes but do not check `SYNC_COLLECTION`. |
 | Transmit gap maximum | The maximum gap of 15 bytes and the mean of 12 bytes apply only while the next frame is ready, which the monitor cannot see at the XGMII. They are checked inside windows that `throughput_random`, `throughput_mix`, their long versions and `buffer_exhaustion` declare while their queues are backlogged. The line-rate tests declare none, because each egress port there is fed at no more than its own rate. |
 | Late entries more than a cycle behind | An entry handled more than one cluster cycle after its time gets a launch time a whole number of cycles after its entry time. The frame still leaves at once and is counted late. |
 | Cycle timing not all observable | `reconfig_races` and `cycle_timing` test at exact core cycles the commit point, the stream write window, the end of the retire interval, the step hold (h + 1 and h + 2), a held time set applied in b + 11, the controller's epoch flip in b + 3 (read back in b + 4 and b + 5) and the end of the entry write window. The consumers' view of the flip in b + 5 is not tested, because the flip leaves the bank of every cycle unchanged and shows nowhere outside `hg_top`. The first cycle of the entry write window (s - 1) is not tested either, because the schedule block serves one access at a time, so no later access can reach that cycle. |
 | Area | The ingress ports keep their time snapshots and the per-frame FIFOs under 1,024 bits in flops. Register files are most of the area: 1,088 in the queue manager and 836 in the buffer manager. The areas are those of the PDK's fake register-file views. The held-cell counts for queue link errors make one egress queue port 30,103 cells (`make synth-unit UNIT=hg_queue_port`). |
 | Mutants | Two survivors are waived with reasons in `dv/mutants/mutants.tsv`, the most the requirements allow. M06 (the receive cap flag) is believed equivalent: a two-copy simulation of frames of 9,190 to 9,250 bytes showed no output difference, and a miter proof by k-induction passed outside the repository, but the runner's own miter proof fails because the receiver's unreset data registers start different in the two copies. M43 (the walker's generation count on a reload) is not equivalent at the walker's outputs, and no test shows the difference. M39 and M40 are killed only by `sync_coldstart`. |
 | Coverage exclusions | Function bodies that return from inside an `if` or `case` are excluded, because Verilator 5.052 counts none of their arms, so misses inside them are hidden. |
-| File size | `hg_top.sv` has about 900 lines of instances and wiring, above the 600-line guide, and `hg_validator.sv` (666) and `hg_table_walker.sv` (647) are above it too. Moving each port's dispatcher and egress port into `hg_egress_lane` saved only 18 lines, because the lines are port lists. |
+| File size | `hg_top.sv` has about 900 lines of instances and wiring, above the 600-line guide. Moving each port's dispatcher and egress port into `hg_egress_lane` saved only 18 lines, because the lines are port lists. |
 | Wall-clock limits under load | On a machine loaded far beyond its cores, `tt_guard`, `tt_accuracy`, `sync_faulty`, `sync_coldstart` and `reconfig_target` overran the 600 s limit of `make test` and passed with a longer one. `make ci` runs no more jobs than cores. |

@@ -3,9 +3,10 @@
 The design is built with the stock OpenROAD flow scripts (`FLOW_HOME`,
 default `/opt/orfs/flow`) on the ASAP7 PDK from `config.mk` and
 `constraint.sdc`, in `build/syn/`. `UNIT` names the top module, `hg_top` when
-empty. `timing.tcl` reports timing after synthesis, again after
-`repair_design -pre_placement` because synthesis leaves the nets to many macro
-pins unbuffered, and after layout. `check_layout.py` reads the layout reports.
+empty. `timing.tcl` times the netlist after synthesis, again after
+`repair_design -pre_placement` because synthesis leaves the nets to many
+macro pins unbuffered, and the routed design with extracted parasitics and
+propagated clocks. `check_layout.py` reads the layout reports.
 
 ## Flow settings
 
@@ -35,8 +36,8 @@ pins unbuffered, and after layout. `check_layout.py` reads the layout reports.
 
 Every other port has a maximum input or output delay of 20 % of its clock's
 period and a minimum of 3 % (inputs) or -1 % (outputs), counted from the
-clock's arrival at a flop of the block, because the flops beyond the ports hang
-on the same balanced tree. The XGMII receive pins, `rst_rx_ni` and
+clock's arrival at a flop of the block, because the flops beyond the ports
+hang on the same balanced tree. The XGMII receive pins, `rst_rx_ni` and
 `rx_count_gray_o` belong to the receive clock of their port, the XGMII
 transmit pins, `tx_count_i` and `rst_tx_ni` to the transmit clock, and every
 other port to the core clock.
@@ -75,79 +76,97 @@ being written.
 ## Layout
 
 `make pnr-unit UNIT=` lays out one unit and `make pnr` every unit of `hg_top`
-but the reset synchronizers and the transmit cycle counter. Each is timed with
-extracted parasitics and propagated clocks at both corners. `check_layout.py`
-fails a unit when the flow did not finish, a report is missing, the router
-reports a DRC violation, slack is negative at either corner, a clock is off
-its period, a net of two or more pins has no wire, or a port or register is
-unconstrained. A unit past 40,000 cells is laid out at the reduced sizes of
-`config.mk` (`LAYOUT_PARAMS_<unit>`): the buffer and queues keep 512 cells,
-streams stay at 64 because at 32 the slot tables fall back to flops, and the
-queue manager keeps ports 0 and 1. `hg_egress_lane` is laid out at production
-size. A unit is synthesized again only when the packages or its own file
-change, so its build folder must be removed after any other change.
+but the reset synchronizers and the transmit cycle counter. A unit past
+40,000 cells is laid out at the reduced sizes of `config.mk`
+(`LAYOUT_PARAMS_<unit>`), given in the layout table below. Streams stay at 64
+because at 32 the slot tables fall back from register files to flops.
+`hg_egress_lane` is laid out at production size. A unit is synthesized again
+only when the packages or its own file change, so its build folder must be
+removed after any other change. `check_layout.py` fails a unit when the flow
+did not finish, a report is missing, the router reports a DRC violation,
+slack is negative at either corner, a clock is off its period, a net of two
+or more pins has no wire, or a port or register is unconstrained.
 
 ## Results
 
-Setup is at the slow corner and hold at the fast corner. Synthesis figures are
-after pre-placement buffering, with cells and area before it and register
-files counted as cells.
+Setup is at the slow corner and hold at the fast corner. Synthesis figures
+are after pre-placement buffering, with cells and area before it and
+register files counted as cells. Layout cells include tap cells and exclude
+fill.
 
-| `make synth` | Result |
-|---|---|
-| `hg_top` | not run on the current sources; the last run, before the one-hot held-cell selects, failed setup by 388.9 ps (see Known issues in `README.md`) |
+| `make synth` | Cells | Register files | Area (um2) | Setup (ps) | Hold (ps) |
+|---|---|---|---|---|---|
+| `hg_top` | 1,219,176 | 2,571 | 842,827 | -147.7 | -25.5 |
+
+The whole design was synthesized in 1 h 49 min on the sources before the
+changes R7-15 to R7-22 of the design review. Its failing setup paths (total
+-123.9 ns) run from the round robin turn of a port's lower-class selection
+through the deficit compare, the commit and the queue pop into the link RAM
+write enable of that port's queue, a path that crosses from `hg_egress_lane`
+into `hg_queue_manager` without a register. A timing query on the same netlist
+after the same buffering finds, among its 2,000 worst endpoints, these path
+families: the queue pop from a port's lower-class selection into the link RAM
+of its queue (-147.7 ps, 916 endpoints), the read-modify-write of the RC
+policer's state RAM (-140.4 ps, 68), the ingress lookup (-98.9 ps, 5), the
+decoded queue select of a queue port into its pending and held-cell counts
+(-69.6 ps, 227), the collection number of the sync unit into its collector
+(-56.7 ps, 477), the read-modify-write of the TT slot RAM (-48.0 ps, 305) and
+the return split of buffer admission (-42.6 ps, 2). Only the first crosses
+between units. The others meet setup in their units synthesized alone, so the
+estimate for the whole design is the stricter one. Since then the queue pop
+leaves the lower-class selection from a register, and the other families have
+no fix yet. Hold fails only at output ports driven straight from a flop
+(`xgmii_txc_o`), with ideal clocks.
 
 | `make synth-unit UNIT=` | Cells | Register files | Area (um2) | Setup (ps) | Hold (ps) |
 |---|---|---|---|---|---|
-| `hg_mac` | 9,238 | 8 | 1,948 | +1,042 | -25.5 |
-| `hg_time_base` | 14,125 | 0 | 2,223 | +445 | +21 |
-| `hg_reconfig` | 21,633 | 16 | 7,437 | +456 | +21 |
-| `hg_ingress_port` | 29,235 | 15 | 5,659 | +387 | +2 |
+| `hg_mac` | 9,430 | 8 | 1,970 | +1,111.8 | -25.5 |
+| `hg_time_base` | 14,018 | 0 | 2,216 | +445.4 | +21.1 |
+| `hg_reconfig` | 21,544 | 16 | 7,429 | +419.4 | +21.1 |
+| `hg_ingress_port` | 29,346 | 15 | 5,694 | +450.2 | +2.2 |
 | `hg_queue_port` | 30,103 | 64 | 21,581 | +338.1 | +2.2 |
-| `hg_sync` | 34,026 | 0 | 4,697 | +170.4 | +21.1 |
-| `hg_policer` | 34,671 | 32 | 13,511 | +226 | +21 |
-| `hg_classifier` | 35,127 | 232 | 68,559 | +642 | +19 |
-| `hg_egress_lane` | 42,867 | 16 | 10,770 | -31.1 | +2.2 |
-| `hg_mgmt` | 65,214 | 104 | 37,314 | +436.2 | +11.3 |
-| `hg_buffer_manager` | 102,743 | 836 | 242,822 | +37.1 | +1.9 |
-| `hg_queue_manager` | 325,824 | 1,088 | 342,083 | +186.7 | +2.2 |
+| `hg_sync` | 34,357 | 0 | 4,729 | +42.8 | +21.1 |
+| `hg_policer` | 35,833 | 32 | 13,597 | +122.5 | +21.1 |
+| `hg_classifier` | 35,127 | 232 | 68,559 | +642.0 | +19.0 |
+| `hg_egress_lane` | 43,034 | 16 | 10,858 | +174.9 | +2.2 |
+| `hg_mgmt` | 65,013 | 104 | 37,301 | +486.0 | +11.3 |
+| `hg_buffer_manager` | 102,752 | 836 | 243,522 | +168.2 | +1.9 |
+| `hg_queue_manager` | 324,559 | 1,088 | 341,946 | +213.6 | +2.2 |
 
-The hold figure of `hg_mac` is at flops that drive output ports directly.
-The setup figure of `hg_egress_lane` is a path from the input `qhead_i`
-through the lower-class selection to the output `fetch_o`, which carries the
-port budgets at both ends; its worst path between flops has +315.4 ps.
-`hg_mgmt` and `hg_buffer_manager` were synthesized before the arm of error
-injection became a one-cycle pulse. `hg_scrubber` and `hg_host_port` are
-synthesized only by their layouts.
+Each unit is timed with the port budgets of the constraints, so a path
+between two units is checked only by `make synth`. The hold figure of
+`hg_mac` is at flops that drive its output ports directly. `hg_scrubber` and
+`hg_host_port` are synthesized only by their layouts.
 
-| `make pnr-unit UNIT=` | Parameters | Cells | Area (um2) | Nets, unrouted | Router DRC | Setup (ps) | Hold (ps) | Result |
-|---|---|---|---|---|---|---|---|---|
-| `hg_scrubber` | production | 827 | 100 | 938, 0 | 0 | +722.5 | +39.5 | pass |
-| `hg_host_port` | production | 1,149 | 143 | 1,212, 0 | 0 | +892.4 | +38.0 | pass |
-| `hg_mac` | production | 13,612 | 2,324 | 11,637, 0 | 0 | +870.3 | +3.0 | pass |
-| `hg_time_base` | production | 18,461 | 2,519 | 17,851, 0 | 0 | +270.0 | +16.4 | pass |
-| `hg_reconfig` | production | 27,072 | 7,916 | 26,918, 0 | 0 | +175.7 | +15.0 | pass |
-| `hg_ingress_port` | production, port 0 | 37,238 | 6,473 | 33,162, 0 | 0 | +76.9 | +30.8 | pass |
-| `hg_sync` | production | 38,561 | 5,058 | 39,276, 0 | 0 | +53.5 | +27.3 | pass |
-| `hg_policer` | production | 60,709 before routing | 15,195 | | | -110.5 after global routing | +28.8 after global routing | fails: detailed routing outgrew the machine's 23 GB at 20 % of its first pass |
-| `hg_classifier` | production | 79,968 before clock tree synthesis | | | | -540.3 after placement | | fails: the clock tree's legalization left 77 cells unplaced among its 232 register files, after detailed placement with `DETAIL_PLACEMENT_ARGS` passed |
-| `hg_egress_lane` | production, port 0 | 51,219 | 11,481 | 50,560, 0 | 0 | +17.8 | +17.8 | pass, on the sources before the lower-class hold after a step |
-| `hg_buffer_manager` | `CELLS` 512 | 109,618 after clock tree synthesis | | | | -252.3 after clock tree synthesis | +0.1 after clock tree synthesis | not finished after one attempt: global routing was still removing overflow when the run was stopped. The failing path runs from `share_i` through the share lookup to `u_admission.reserved_below_q` |
-| `hg_queue_manager` | `CELLS` 512, `STREAMS` 64, `QUEUE_PORTS` 2, `SLOT_PORTS` 2 | 57,472 | 10,157 | 56,091, 0 | 0 | +230.2 | +20.0 | pass |
-| `hg_mgmt` | `STREAMS` 64 | 78,564 before routing | 12,301 | 76,790, not routed | | +113.7 after global routing | -2.4 after global routing | fails after two attempts: detailed routing grew by about 7 GB for each tenth of its first pass, to 18 GB at 20 % beside another routing and to 20.8 GB at 40 % alone, and neither finished |
+| `make pnr-unit UNIT=` | Parameters | Sources | Cells | Area (um2) | Nets, unrouted | Router DRC | Setup (ps) | Hold (ps) | Result |
+|---|---|---|---|---|---|---|---|---|---|
+| `hg_scrubber` | production | current | 827 | 100 | 938, 0 | 0 | +722.5 | +39.5 | pass |
+| `hg_host_port` | production | current | 1,131 | 143 | 1,195, 0 | 0 | +851.5 | +39.9 | pass |
+| `hg_mac` | production | current | 13,705 | 2,339 | 11,718, 0 | 0 | +903.1 | +5.7 | pass |
+| `hg_time_base` | production | current | 18,285 | 2,506 | 17,681, 0 | 0 | +303.3 | +21.0 | pass |
+| `hg_reconfig` | production | earlier | 27,072 | 7,916 | 26,918, 0 | 0 | +175.7 | +15.0 | pass |
+| `hg_ingress_port` | production, port 0 | earlier | 37,238 | 6,473 | 33,162, 0 | 0 | +76.9 | +30.8 | pass |
+| `hg_sync` | production | earlier | 38,561 | 5,058 | 39,276, 0 | 0 | +53.5 | +27.3 | pass |
+| `hg_policer` | production | earlier | 60,709 before routing | 15,195 | | | -110.5 after global routing | +28.8 after global routing | fails after two attempts: global routing overflowed at the general settings, and detailed routing did not fit in the machine's 23 GB at those of `hg_mac` |
+| `hg_classifier` | production | earlier | 79,968 before clock tree synthesis | | | | -540.3 after placement | | fails after two attempts: detailed placement, and with `DETAIL_PLACEMENT_ARGS` the clock tree's legalization, left cells unplaced among its 232 register files |
+| `hg_egress_lane` | production, port 0 | earlier | 51,219 | 11,481 | 50,560, 0 | 0 | +17.8 | +17.8 | pass |
+| `hg_buffer_manager` | `CELLS` 512 | earlier | 109,618 after clock tree synthesis | | | | -252.3 after clock tree synthesis | +0.1 after clock tree synthesis | one attempt, not finished: stopped in global routing. The failing path, from `share_i` through the share lookup, has since been registered |
+| `hg_queue_manager` | `CELLS` 512, `STREAMS` 64, `QUEUE_PORTS` 2, `SLOT_PORTS` 2 | earlier | 57,472 | 10,157 | 56,091, 0 | 0 | +230.2 | +20.0 | pass |
+| `hg_mgmt` | `STREAMS` 64 | earlier | 78,564 before routing | 12,301 | 76,790, not routed | | +113.7 after global routing | -2.4 after global routing | fails after two attempts: detailed routing did not fit in the machine's 23 GB |
 
-Layout cells include tap cells and exclude fill. Hold at the slow corner and
-setup at the fast corner are positive in every routed unit. A unit whose
-result is not pass has no routed figures, and its row gives the last figures
-the flow reported.
+Sources are current where the unit was laid out on the sources of this
+release, and earlier where it was laid out on older sources. A unit whose result
+is not pass has no routed figures, and its row gives the last figures the
+flow reported. Hold at the slow corner and setup at the fast corner are
+positive in every routed unit.
 
 | Target | Runs | Result |
 |---|---|---|
-| `make gl-synth` | synthesis of `hg_top` at `GL_SIZES` (two MAC ports, 512 cells, 16 streams, 8 buckets, 16 dispatch entries) into `build/syn/gl/` | 597,385 cells, 109,423 um2, peak memory 2.9 GB |
+| `make gl-synth` | synthesis of `hg_top` at `GL_SIZES` (two MAC ports, 512 cells, 16 streams, 8 buckets, 16 dispatch entries) into `build/syn/gl/` | 575,514 cells, 107,258 um2, 21 min, peak memory 2.8 GB, on the sources before the registered queue pop of the lower-class selection |
 | `make gl-timing` | timing of that netlist as in `make synth` | not run |
 | `make gl-reset` | reset release, `STATUS` polled until `READY`, `ID` read, 100 more core cycles | passes, `READY` at core cycle 542, every control output known to core cycle 646 |
-| `make gl-forwarding` | two streams written, five frames sent between the two ports and one to an unknown address, every transmitted frame compared with bytes and an FCS computed in the testbench | passes, 5 of 5 frames in 1,660 core cycles |
-| `make gl-rtl` | both tests on the RTL in Verilator | both pass at the same sizes, with the same cycle counts |
+| `make gl-forwarding` | two streams written, five frames sent between the two ports and one to an unknown address, every transmitted frame compared with bytes and an FCS computed in the testbench | passes, 5 of 5 frames in 1,660 core cycles, on the same netlist |
+| `make gl-rtl` | both tests on the RTL in Verilator | both pass, `READY` at core cycle 542, 5 of 5 frames in 1,660 core cycles |
 
 The gate-level tests run the netlist in Icarus Verilog under `dv/gl/hg_gl_tb.sv`,
 without delays and from X in every flop and macro line, and never start a
