@@ -126,24 +126,24 @@ same for the whole run.
 
 | Target | What it does | Wall time in `make ci` | CPU time |
 |---|---|---|---|
-| `make lint` | Verilator `-Wall` and slang on `hg_top` | 0:45 | 0:23 |
-| `make elab` | Yosys reads the design and rejects latches, loops and bad nets | 1:12 | 0:51 |
+| `make lint` | Verilator `-Wall` and slang on `hg_top` | 0:22 | 0:21 |
+| `make elab` | Yosys reads the design and rejects latches, loops and bad nets | 0:51 | 0:57 |
 | `make test` | Unit testbenches and every top-level test | in `make ci` taken from the coverage run | |
-| `make coverage` | Line and branch coverage of `rtl/` over every test, and the test plan's cover points; in `make ci` also the test verdicts | 29:39 | 82:03 |
-| `make formal` | SymbiYosys proofs, 17 tasks | 0:01 to 9:54 per task | 15:57 in all |
-| `make mutants` | Planted one-line faults, each run against its test | 17:07 | 20:13 |
+| `make coverage` | Line and branch coverage of `rtl/` over every test, and the test plan's cover points; in `make ci` also the test verdicts | 28:29 | 115:24 |
+| `make formal` | SymbiYosys proofs, 17 tasks | 0:01 to 5:18 per task | 18:22 in all |
+| `make mutants` | Planted one-line faults, each run against its test | 14:07 | 22:35 |
 | `make test-long` | The long throughput runs, outside CI | | about 17 and 8 minutes |
 | `make synth`, `make synth-unit UNIT=<unit>`, `make pnr`, `make gl-synth`, `make gl` (`make gl-reset` and `make gl-forwarding`), `make gl-rtl` | Synthesis and timing, layout and gate-level tests (see `syn/README.md`) | outside CI | |
 
 The times are from `bash .ci/run` with an empty `HOME` and `CI_JOBS=6` on
-the final sources, on an 8-core machine that also ran layouts and a
-synthesis. `bash .ci/run` took 29:47 of wall time, and `make ci` took 29:40
-and 119.5 CPU minutes (user and system). It ran 64 top-level tests and 11
+the final sources, on an 8-core machine that also ran a layout and a unit
+synthesis. `bash .ci/run` took 28:36 of wall time, and `make ci` took 28:29
+and 157.7 CPU minutes (user and system). It ran 78 top-level tests and 15
 unit testbench configurations. On two cores (`taskset -c 0,1`, `CI_JOBS=2`)
 with the Debian packages already installed, `bash .ci/run` took 53:25 of
-wall time on the sources before `step_guard`, `sync_step_collections`,
-`register_access` and `admission_limits` were added, when `make ci` took
-105.8 CPU minutes. It was not run on two cores again.
+wall time on older sources, when `make ci` took 105.8 CPU minutes. It was
+not run on two cores again, and at 157.7 CPU minutes it needs at least 79
+minutes there.
 
 ## Measured results
 
@@ -161,17 +161,17 @@ corner. Targets are the requirements'.
 | Best-effort loss at full load, random 64 to 1,518-byte frames | none lost | 0 of 1,734 frames lost, 9.69 to 9.80 Gb/s per port, peak occupancy 246 cells (`FREE_CELLS_MIN`) | `make test-throughput_random` |
 | Best-effort loss at full load, 64 and 9,216-byte mix | none lost | 0 of 512 frames lost, 9.84 to 9.97 Gb/s per port, peak occupancy 2,206 cells | `make test-throughput_mix` |
 | Best-effort loss at full load for at least 1 ms per permutation, random 64 to 1,518-byte and 64 and 9,216-byte frames | none lost | 0 of 86,087 and 0 of 12,951 frames lost, peak occupancy 265 and 2,209 cells (`FREE_CELLS_MIN`) | `make test-long` |
-| 64-byte frames on all eight ports | line rate | 14.865 to 14.881 Mframes/s per port, none lost | `make test-line_rate_64` |
+| 64-byte frames on all eight ports | line rate | 14.869 to 14.879 Mframes/s per port, none lost | `make test-line_rate_64` |
 | 69-byte frames on all eight ports | line rate | 14.032 to 14.046 Mframes/s per port, none lost | `make test-line_rate_69` |
 | Ingress timestamp error, links drifting by ppm | within 5.2 ns | +0.79 to +3.08 ns | `make test-timestamps` |
-| Residence time added to forwarded sync frames under load, time set while queued | within 6.4 ns | worst 2.65 ns | `make test-sync_residence` |
+| Residence time added to forwarded sync frames under load, time set while queued | within 6.4 ns | worst 2.78 ns | `make test-sync_residence` |
 | Core clock, post-synthesis, per unit | 575 MHz | all twelve units synthesized alone meet setup at the slow corner, least slack +42.8 ps (`hg_sync`); table in `syn/README.md` | `make synth-unit UNIT=...` |
 | Planted one-line faults caught | 30, at most two waived | 43 rows: 39 killed, 2 proved equivalent (M07 by eqy, M05 at its outputs by a miter), 2 waived | `make mutants` |
 | RTL lines and branches run by all tests, and the test plan's cover points | 90% of lines and of branches, every cover point | 99.1% of lines, 98.0% of branches, 45 of 45 cover points | `make coverage` |
 
 Proofs from `make formal` (SymbiYosys), each at the reduced size given in
 its `.sby` file, one make target per task (`make formal-<task>`). Every task
-passed in the last `make ci`. The longest took 9:54 of wall time (`formal-overlap-narrow`):
+passed in the last `make ci`. The longest took 5:18 of wall time (`formal-overlap-invariants`):
 
 | Property | Result |
 |---|---|
