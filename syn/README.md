@@ -144,7 +144,7 @@ between two units is checked only by `make synth`. The hold figure of
 | `hg_host_port` | production | current | 1,131 | 143 | 1,195, 0 | 0 | +851.5 | +39.9 | pass |
 | `hg_mac` | production | current | 13,705 | 2,339 | 11,718, 0 | 0 | +903.1 | +5.7 | pass |
 | `hg_time_base` | production | current | 18,285 | 2,506 | 17,681, 0 | 0 | +303.3 | +21.0 | pass |
-| `hg_reconfig` | production | earlier | 27,072 | 7,916 | 26,918, 0 | 0 | +175.7 | +15.0 | pass |
+| `hg_reconfig` | production | current | 27,146 | 7,901 | 26,770, 0 | 0 | +65.6 | +17.8 | pass |
 | `hg_ingress_port` | production, port 0 | earlier | 37,238 | 6,473 | 33,162, 0 | 0 | +76.9 | +30.8 | pass |
 | `hg_sync` | production | earlier | 38,561 | 5,058 | 39,276, 0 | 0 | +53.5 | +27.3 | pass |
 | `hg_policer` | production | earlier | 60,709 before routing | 15,195 | | | -110.5 after global routing | +28.8 after global routing | fails after two attempts: global routing overflowed at the general settings, and detailed routing did not fit in the machine's 23 GB at those of `hg_mac` |
