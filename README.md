@@ -198,7 +198,7 @@ path between two units (see Sign-off).
 The design is not signed off for release 1.0. The whole design fails setup
 at the slow corner by 147.7 ps on a path between two units, the layouts of
 `hg_policer`, `hg_classifier` and `hg_mgmt` fail after two attempts each,
-`hg_buffer_manager` has had one layout attempt, and most passing layouts ran
+`hg_buffer_manager` has had one layout attempt, and four passing layouts ran
 on older sources.
 
 | Step | Result | Make target |
