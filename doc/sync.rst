@@ -223,7 +223,9 @@ and k = n - 2 readings are kept. Otherwise all k = n readings are kept. The
 lowest reading is the one with the smallest value and, among equal values, the
 lowest master identifier. The highest is the one with the largest value and,
 among equal values, the highest master identifier, so two different readings
-are always dropped.
+are always dropped. With at most one faulty master among them, the switch
+follows the mean of the kept readings, which lies within half the correct
+masters' spread of their midpoint.
 
 The reference ``ref`` is the kept reading with the lowest master identifier.
 Every kept reading gives d_i = r_i - ref, and the spread check fails when any

@@ -156,7 +156,7 @@ corner. Targets are the requirements'.
 |---|---|---|---|
 | TT start at the XGMII against its scheduled time, 2,984 TT frames on all ports with BE at line rate, core clock 100 ppm off | within 6.4 ns | -4.71 to +0.73 ns | `make test-tt_accuracy` |
 | TT start at the XGMII with the sync servo correcting rate, four masters and one faulty, core clock 90 ppm off, commits while synchronized, one with a master lost and one with a step held | within 6.4 ns; the commits activate as written | -4.23 to +0.62 ns over 73 TT frames; 4 activations at their cycle, 58 frames of shared streams sent, 0 lost | `make test-sync_reconfig` |
-| Switch time against the correct masters' midpoint from the tenth 50 us integration cycle, four masters at up to 100 ppm and one faulty | within 20 ns | worst -5.9 ns over 110 cycles | `make test-sync_target` |
+| Switch time against the correct masters' midpoint from the tenth 50 us integration cycle, four masters re-aligned to within 5 ns of true time at each integration cycle start and drifting at up to 100 ppm within it, and one faulty | within 20 ns | worst -5.9 ns over 110 cycles | `make test-sync_target` |
 | Reconfiguration, 20 commits among three schedules under full load | no TT frame of a shared stream lost, duplicated or outside its window | 308 frames of shared streams sent, 0 lost, 0 unexpected, 0 away from their entry time; 14,090 BE frames offered, 13,965 forwarded | `make test-reconfig_target` |
 | Best-effort loss at full load, random 64 to 1,518-byte frames | none lost | 0 of 1,734 frames lost, 9.69 to 9.80 Gb/s per port, peak occupancy 246 cells (`FREE_CELLS_MIN`) | `make test-throughput_random` |
 | Best-effort loss at full load, 64 and 9,216-byte mix | none lost | 0 of 512 frames lost, 9.84 to 9.97 Gb/s per port, peak occupancy 2,206 cells | `make test-throughput_mix` |
