@@ -233,13 +233,13 @@ An idle (0x07) or start (0xFB) character inside a frame ends the frame where
 it appears, with ``CODE``, and the bytes after it up to the next start are
 ignored. A start character that ends a frame in this way does not start
 another frame. Any other control character inside a frame, the error character
-included, marks the frame ``CODE`` and the frame runs on to its terminate. The
-receiver takes the last four bytes before the end of every frame as its FCS,
-so the stored and counted length of a frame that was cut or ended early is the
-number of bytes received less four. A frame that ends four bytes or fewer after
-its SFD has a length of zero. It is counted as one frame of zero bytes under its
-status (``CODE`` when an idle or start character ends it) and is never
-forwarded.
+included, counts as one received byte and marks the frame ``CODE``, and the
+frame runs on to its terminate. The receiver takes the last four bytes before
+the end of every frame as its FCS, so the stored and counted length of a frame
+that was cut or ended early is the number of bytes received less four. A frame
+that ends four bytes or fewer after its SFD has a length of zero. It is counted
+as one frame of zero bytes under its status (``CODE`` when an idle or start
+character ends it) and is never forwarded.
 A frame with any receive error is dropped by admission and counted under the
 reason that matches its status.
 
