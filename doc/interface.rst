@@ -307,8 +307,9 @@ Host ports
 ----------
 
 The host input accepts frames without FCS. A frame shorter than 60 bytes is
-padded with zero bytes to 60. ``tuser[0]`` on the ``tlast`` beat marks the frame
-bad. It is then dropped and counted as ``CODE``. Other ``tuser`` bits are
+padded with zero bytes to 60. Padding comes before classification, so the
+padded frame's key is looked up. ``tuser[0]`` on the ``tlast`` beat marks the
+frame bad. It is then dropped and counted as ``CODE``. Other ``tuser`` bits are
 ignored. ``tready`` is low while the core is in reset or initializing and may
 be low at any time for back-pressure. The host input sustains one beat per
 core cycle with 60-byte frames.
