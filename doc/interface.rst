@@ -255,18 +255,20 @@ XGMII transmit
 --------------
 
 The transmitter sends the start character on lane 0 or lane 4, the preamble,
-the SFD, the frame, the FCS that it generates, and the terminate character.
-Between frames it keeps a deficit idle count. A gap is counted from the
-terminate character, or from the character after an error character, to the
+the SFD, the frame, the FCS that it generates, and the terminate character. The
+time of a transmitted character is the rising transmit clock edge that launches
+its word onto the pins, plus 0.8 ns per lane above lane 0 (3.2 ns for a start
+on lane 4). Between frames it keeps a deficit idle count. A gap is counted from
+the terminate character, or from the character after an error character, to the
 next start character. Every gap is at least 9 bytes, and over any run of
 consecutive gaps they fall short of 12 bytes by at most 3 bytes in all. When
 the next frame has reached the transmitter before the previous one ends and is
 not held for a launch time, the gap is at most 15 bytes, and over any run of
 such gaps they exceed 12 bytes by at most 3 bytes in all, so their average is
-12 bytes. A frame that ends with an error (an uncorrectable
-buffer error, or a core reset) has an error character (0xFE, control) in
-place of its remaining bytes, FCS and terminate, followed by idle. A transmit
-reset cuts a frame with idle instead (see Clocks, resets and initialization).
+12 bytes. A frame that ends with an error (an uncorrectable buffer error, or a
+core reset) has an error character (0xFE, control) in place of its remaining
+bytes, FCS and terminate, followed by idle. A transmit reset cuts a frame with
+idle instead (see Clocks, resets and initialization).
 
 When the transmit FIFO runs dry inside a frame, the transmitter puts the error
 character directly after the last byte it sent, followed by idle, and discards
