@@ -582,7 +582,8 @@ has a frame. A queue that gets the turn adds its quantum to its deficit (a
 quantum of zero counts as 1,518 bytes) and sends frames while the deficit
 covers the length of its head frame, each frame taking its length from the
 deficit. When the head is longer than the deficit, the turn passes and the
-deficit is kept. Turns go on while the egress port cannot take a frame.
+deficit is kept. Turns go on while the egress port cannot take a frame. Which
+of BE1 and BE0 takes the first turn is free.
 
 A frame is chosen when its egress port can take it, and an egress port takes
 a new frame only while at most 248 byte times of earlier frames remain to be
