@@ -561,10 +561,12 @@ is corrected and logged. A corrected cell link is written back to both copies
 before the read that found it is answered, so it is logged once and a later
 single-bit error in the same word is corrected again. A double-bit error in
 data ends every copy that reads the affected beat with an error character,
-counted as ``ECC_ABORT``, and the frame's cells are still freed. A double-bit error in one copy of a cell link
-is repaired from the other copy. When both copies fail, the cells behind the
-broken link are lost until the next core reset, and the lost-cell count shows
-them.
+counted as ``ECC_ABORT``, and the frame's cells are still freed. Each read that
+finds an error in a data beat is one event, so an error in a multicast frame's
+beat is logged once for every copy that reads it. A double-bit error in one
+copy of a cell link is repaired from the other copy. When both copies fail, the
+cells behind the broken link are lost until the next core reset, and the
+lost-cell count shows them.
 
 Queues and egress
 -----------------
