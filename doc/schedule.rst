@@ -386,8 +386,9 @@ that bank is validated. Otherwise the start is refused, ``SCHEDULE_STARTED``
 and ``ACTIVE_BANK`` keep their values, ``SCHED_RESULT`` reads ``NOT_VALIDATED``
 and ``IRQ_STATUS.COMMIT_REFUSED`` is set. A start clears the validated state of
 the shadow bank, because the shadow bank must then be checked against the
-active one. Once started, the active bank changes only by commit, and a write
-of ``ACTIVE_BANK`` is ignored.
+active one. Once started, the active bank changes only by commit. A write of
+``SCHEDULE_STARTED`` = 1 while the schedule runs changes nothing, whatever its
+``ACTIVE_BANK``.
 
 Clearing ``SCHEDULE_STARTED`` stops the schedule at once. It ends an armed or
 pending commit with ``ABORTED``, releases the write locks of both banks and
