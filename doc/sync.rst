@@ -336,11 +336,12 @@ Steps
 
 A step adds a signed number of ns to synchronized time, and a set
 (``TIME_SET``) replaces it. Both take effect in one core cycle, shown on the
-time bus as the ``stepped`` pulse. Continuous time never steps. After a step
-or set the cluster cycle number and the ns within the cycle are worked out
-again (``STATUS.CYCLE_VALID`` is 0 for up to 80 core cycles), the time bridges
-take fresh observations, the synchronization unit empties its open
-collection, ignores records for 8,192 ns and works out its close points
+time bus as the ``stepped`` pulse. Continuous time advances by the same
+increment as synchronized time, the servo's rate adjustment included, and never
+steps. After a step or set the cluster cycle number and the ns within the cycle
+are worked out again (``STATUS.CYCLE_VALID`` is 0 for up to 80 core cycles),
+the time bridges take fresh observations, the synchronization unit empties its
+open collection, ignores records for 8,192 ns and works out its close points
 again. A step leaves the rate unchanged.
 
 Synchronized time counts modulo 2^64 ns. A step or set that would take it
