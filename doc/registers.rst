@@ -469,11 +469,12 @@ ns within the cycle and continuous time into 0x0044 to 0x0058. Those registers
 keep their values until the next read of ``TIME_NS_LO``, so software reads the
 low word first.
 
-``TIME_SET_HI`` and ``TIME_SET_LO`` hold a time in ns. A write to
-``TIME_SET_HI`` sets synchronized time to ``{TIME_SET_HI, TIME_SET_LO}`` with a
-zero fraction, so software writes the low word first. The request reaches the
-time base in the cycle after the write is performed, and the time base applies
-it as specified in the Time section.
+``TIME_SET_HI`` and ``TIME_SET_LO`` hold a time in ns. A write of
+``TIME_SET_HI`` sets the time whatever its strobes. Synchronized time becomes
+``{TIME_SET_HI, TIME_SET_LO}`` as written, with a zero fraction, so software
+writes the low word first. The request reaches the time base in the cycle after
+the write is performed, and the time base applies it as specified in the Time
+section.
 
 A write to ``INCREMENT_FRAC`` is staged. A write to ``INCREMENT_NS`` applies
 ``{INCREMENT_NS, INCREMENT_FRAC}`` as the new increment, all 64 bits at once.
