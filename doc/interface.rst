@@ -114,13 +114,21 @@ synchronously to its clock. The effects of each reset alone are:
    * - Reset
      - Effect
    * - core
-     - Every frame inside the switch is lost without being counted. Frames
-       being transmitted are ended with an error character. Frames arriving on
-       the XGMII are dropped until the core is ready. The host input and the
-       AXI4-Lite port hold their ready outputs low. After release the core
-       clears its RAMs by hardware sweeps, which take at most 8,400 core
-       cycles, and then becomes ready. Counters, tables and configuration are
-       back at their reset values.
+     - Every frame inside the switch is lost without being counted, except
+       as follows. A frame whose terminate character is due at the XGMII by
+       the third rising transmit clock edge after the assertion ends
+       normally, although it is not counted as ``SENT``, and no frame starts
+       after the third edge. A frame still being sent after the third edge
+       either ends normally in the same way or has an error character in
+       place of its remaining bytes, followed by idle. From the seventh edge
+       on, every lane carries idle until the core is ready. A frame that a
+       receiver is taking in when the core reset is asserted is lost, and may
+       be counted once as ``RX_DROPPED``. Frames that arrive later are
+       dropped until the core is ready. The host input and the AXI4-Lite port
+       hold their ready outputs low. After release the core clears its RAMs
+       by hardware sweeps, which take at most 8,400 core cycles, and then
+       becomes ready. Counters, tables and configuration are back at their
+       reset values.
    * - tx
      - From the assertion of ``rst_tx_ni`` to the word launched at the third
        rising transmit clock edge after its release, every lane of every port
