@@ -114,13 +114,21 @@ synchronously to its clock. The effects of each reset alone are:
    * - Reset
      - Effect
    * - core
-     - Every frame inside the switch is lost without being counted. Frames
-       being transmitted are ended with an error character. Frames arriving on
-       the XGMII are dropped until the core is ready. The host input and the
-       AXI4-Lite port hold their ready outputs low. After release the core
-       clears its RAMs by hardware sweeps, which take at most 8,400 core
-       cycles, and then becomes ready. Counters, tables and configuration are
-       back at their reset values.
+     - Every frame inside the switch is lost without being counted, except
+       as follows. A frame whose terminate character is due at the XGMII by
+       the third rising transmit clock edge after the assertion ends
+       normally, although it is not counted as ``SENT``, and no frame starts
+       after the third edge. A frame still being sent after the third edge
+       either ends normally in the same way or has an error character in
+       place of its remaining bytes, followed by idle. From the seventh edge
+       on, every lane carries idle until the core is ready. A frame that a
+       receiver is taking in when the core reset is asserted is lost, and may
+       be counted once as ``RX_DROPPED``. Frames that arrive later are
+       dropped until the core is ready. The host input and the AXI4-Lite port
+       hold their ready outputs low. After release the core clears its RAMs
+       by hardware sweeps, which take at most 8,400 core cycles, and then
+       becomes ready. Counters, tables and configuration are back at their
+       reset values.
    * - tx
      - From the assertion of ``rst_tx_ni`` to the word launched at the third
        rising transmit clock edge after its release, every lane of every port
@@ -233,13 +241,13 @@ An idle (0x07) or start (0xFB) character inside a frame ends the frame where
 it appears, with ``CODE``, and the bytes after it up to the next start are
 ignored. A start character that ends a frame in this way does not start
 another frame. Any other control character inside a frame, the error character
-included, marks the frame ``CODE`` and the frame runs on to its terminate. The
-receiver takes the last four bytes before the end of every frame as its FCS,
-so the stored and counted length of a frame that was cut or ended early is the
-number of bytes received less four. A frame that ends four bytes or fewer after
-its SFD has a length of zero. It is counted as one frame of zero bytes under its
-status (``CODE`` when an idle or start character ends it) and is never
-forwarded.
+included, counts as one received byte and marks the frame ``CODE``, and the
+frame runs on to its terminate. The receiver takes the last four bytes before
+the end of every frame as its FCS, so the stored and counted length of a frame
+that was cut or ended early is the number of bytes received less four. A frame
+that ends four bytes or fewer after its SFD has a length of zero. It is counted
+as one frame of zero bytes under its status (``CODE`` when an idle or start
+character ends it) and is never forwarded.
 A frame with any receive error is dropped by admission and counted under the
 reason that matches its status.
 
@@ -255,18 +263,20 @@ XGMII transmit
 --------------
 
 The transmitter sends the start character on lane 0 or lane 4, the preamble,
-the SFD, the frame, the FCS that it generates, and the terminate character.
-Between frames it keeps a deficit idle count. A gap is counted from the
-terminate character, or from the character after an error character, to the
+the SFD, the frame, the FCS that it generates, and the terminate character. The
+time of a transmitted character is the rising transmit clock edge that launches
+its word onto the pins, plus 0.8 ns per lane above lane 0 (3.2 ns for a start
+on lane 4). Between frames it keeps a deficit idle count. A gap is counted from
+the terminate character, or from the character after an error character, to the
 next start character. Every gap is at least 9 bytes, and over any run of
 consecutive gaps they fall short of 12 bytes by at most 3 bytes in all. When
 the next frame has reached the transmitter before the previous one ends and is
 not held for a launch time, the gap is at most 15 bytes, and over any run of
 such gaps they exceed 12 bytes by at most 3 bytes in all, so their average is
-12 bytes. A frame that ends with an error (an uncorrectable
-buffer error, or a core reset) has an error character (0xFE, control) in
-place of its remaining bytes, FCS and terminate, followed by idle. A transmit
-reset cuts a frame with idle instead (see Clocks, resets and initialization).
+12 bytes. A frame that ends with an error (an uncorrectable buffer error, or a
+core reset) has an error character (0xFE, control) in place of its remaining
+bytes, FCS and terminate, followed by idle. A transmit reset cuts a frame with
+idle instead (see Clocks, resets and initialization).
 
 When the transmit FIFO runs dry inside a frame, the transmitter puts the error
 character directly after the last byte it sent, followed by idle, and discards
@@ -307,8 +317,9 @@ Host ports
 ----------
 
 The host input accepts frames without FCS. A frame shorter than 60 bytes is
-padded with zero bytes to 60. ``tuser[0]`` on the ``tlast`` beat marks the frame
-bad. It is then dropped and counted as ``CODE``. Other ``tuser`` bits are
+padded with zero bytes to 60. Padding comes before classification, so the
+padded frame's key is looked up. ``tuser[0]`` on the ``tlast`` beat marks the
+frame bad. It is then dropped and counted as ``CODE``. Other ``tuser`` bits are
 ignored. ``tready`` is low while the core is in reset or initializing and may
 be low at any time for back-pressure. The host input sustains one beat per
 core cycle with 60-byte frames.
@@ -558,10 +569,12 @@ is corrected and logged. A corrected cell link is written back to both copies
 before the read that found it is answered, so it is logged once and a later
 single-bit error in the same word is corrected again. A double-bit error in
 data ends every copy that reads the affected beat with an error character,
-counted as ``ECC_ABORT``, and the frame's cells are still freed. A double-bit error in one copy of a cell link
-is repaired from the other copy. When both copies fail, the cells behind the
-broken link are lost until the next core reset, and the lost-cell count shows
-them.
+counted as ``ECC_ABORT``, and the frame's cells are still freed. Each read that
+finds an error in a data beat is one event, so an error in a multicast frame's
+beat is logged once for every copy that reads it. A double-bit error in one
+copy of a cell link is repaired from the other copy. When both copies fail, the
+cells behind the broken link are lost until the next core reset, and the
+lost-cell count shows them.
 
 Queues and egress
 -----------------
@@ -579,7 +592,8 @@ has a frame. A queue that gets the turn adds its quantum to its deficit (a
 quantum of zero counts as 1,518 bytes) and sends frames while the deficit
 covers the length of its head frame, each frame taking its length from the
 deficit. When the head is longer than the deficit, the turn passes and the
-deficit is kept.
+deficit is kept. Turns go on while the egress port cannot take a frame. Which
+of BE1 and BE0 takes the first turn is free.
 
 A frame is chosen when its egress port can take it, and an egress port takes
 a new frame only while at most 248 byte times of earlier frames remain to be
