@@ -522,8 +522,8 @@ own checks.
        Later frames are forwarded and the free and lost cell counts return
        to their idle values.
    * - ``sync_target``
-     - Four sync masters drifting by up to 100 ppm and re-aligned every
-       integration cycle, a fifth sending arbitrary times and wrong cycle
+     - Four sync masters drifting by up to 100 ppm and re-aligned to within
+       5 ns of true time at the start of every integration cycle, a fifth sending arbitrary times and wrong cycle
        numbers, links of 0.5 to 2 us with an upstream correction, the core
        clock 95 ppm slow, 110 cycles of 50 us. From the tenth cycle on the
        switch time stays within 20 ns of the correct masters' midpoint.
