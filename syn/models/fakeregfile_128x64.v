@@ -1,6 +1,8 @@
-// Read data holds while ren_in is low, the write mask is active high, and a
-// read of the line being written returns the old line. The liberty view
-// leaves all three open, and hg_ram_1r1w relies on them.
+// Read data is unknown after a read clock edge with ren_in low, as in the
+// PDK's own models. Verilator would turn the X into one constant for the
+// whole run, so there it is random at every such edge. The write mask is
+// active high, and a read of the line being written returns the old line.
+// The liberty view leaves both open, and hg_ram_1r1w relies on them.
 module fakeregfile_128x64 (
     input             wclk,
     input             wen_in,
@@ -24,6 +26,12 @@ module fakeregfile_128x64 (
   always @(posedge rclk) begin
     if (ren_in) begin
       rdata_out <= mem[raddr_in];
+    end else begin
+`ifdef VERILATOR
+      rdata_out <= {$urandom, $urandom};
+`else
+      rdata_out <= {64{1'bx}};
+`endif
     end
   end
 
