@@ -83,7 +83,7 @@ CASE_PCAPS := $(patsubst $(HG_ROOT)/dv/tests/cases/%.py,$(TEST_BUILD)/cases/%.pc
 TEST_BUILD_FLAGS ?=
 TEST_RUN_FLAGS ?=
 TEST_TIMEOUT ?= 600
-TB_DEPENDS += $(filter %.sv %.vlt,$(TEST_BUILD_FLAGS))
+TB_DEPENDS += $(filter %.sv %.v %.vlt,$(TEST_BUILD_FLAGS))
 
 # random initial state needs unique x values at compile time
 #
@@ -167,6 +167,24 @@ test-top: $(TEST_BIN) $(CASE_PCAPS)
 test-long: $(TEST_BIN) $(CASE_PCAPS)
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j $(TEST_JOBS) $(patsubst %,$(TEST_BUILD)/%.result,$(LONG_TESTS))
 	$(call summarize_tests,$(LONG_TESTS))
+
+# The silicon configuration: HG_RAM_MACROS with the behavioral register file
+# models, in a build of its own. One test per kind of macro RAM user is enough,
+# as every configuration-specific line is in the two RAM wrappers.
+MACRO_BUILD ?= $(HG_ROOT)/build/test_macros
+MACRO_MODELS := $(wildcard $(HG_ROOT)/syn/models/*.v)
+MACRO_TESTS := forwarding line_rate_64 tt_gap_drop ecc_multicast
+
+.PHONY: test-macros test-macros-run
+
+test-macros:
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) TEST_BUILD=$(MACRO_BUILD) \
+		TEST_BUILD_FLAGS="+define+HG_RAM_MACROS $(MACRO_MODELS)" test-macros-run
+
+test-macros-run: $(TEST_BIN) $(CASE_PCAPS)
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(TEST_MAKE_JOBS) \
+		$(patsubst %,$(TEST_BUILD)/%.result,$(MACRO_TESTS))
+	$(call summarize_tests,$(MACRO_TESTS))
 
 # coverage: line, branch and cover point figures of the RTL from a second,
 # instrumented build, every top-level test and every unit testbench; its test
