@@ -18,9 +18,8 @@ module hg_ram_1r1w #(
   // old word
   logic [WIDTH-1:0] mem[DEPTH];
 
-  // Only the layout flow defines HG_RAM_MACROS. Elaboration checks and
-  // proofs also read this file, and they keep the behavioral model because
-  // they have no macro views.
+  // HG_RAM_MACROS selects the register file macros, as in the layout flow.
+  // The proofs have no macro views and keep the flop array.
 `ifdef HG_RAM_MACROS
   // ASAP7 register file macros, 1R1W with a bit write mask
   localparam int unsigned MACRO_KINDS = 3;
@@ -162,11 +161,9 @@ module hg_ram_1r1w #(
       end
     end
 
-    // read select, held with the macro outputs while no read is made
+    // read select, used only in the cycle after a read
     always_ff @(posedge clk_i) begin
-      if (rd_en_i) begin
-        rd_lane_q <= rd_lane;
-      end
+      rd_lane_q <= rd_lane;
     end
 
     for (genvar group = 0; group < SELECT_GROUPS; group++) begin : g_hot
@@ -174,7 +171,7 @@ module hg_ram_1r1w #(
           .WIDTH(ROWS)
       ) u_select (
           .clk_i (clk_i),
-          .en_i  (rd_en_i),
+          .en_i  (1'b1),
           .data_i(rd_row_hot),
           .data_o(rd_row_hot_q[group])
       );
@@ -248,14 +245,46 @@ module hg_ram_1r1w #(
       assign rd_line[LOW+:BITS] = line;
     end
 
+    logic [WIDTH-1:0] rd_word;
+
     always_comb begin
-      rd_data_o = rd_line[WIDTH-1:0];
+      rd_word = rd_line[WIDTH-1:0];
       for (int unsigned lane = 1; lane < FOLD; lane++) begin
         if (32'(rd_lane_q) == lane) begin
-          rd_data_o = rd_line[lane*WIDTH+:WIDTH];
+          rd_word = rd_line[lane*WIDTH+:WIDTH];
         end
       end
     end
+
+    // The macro outputs are unknown from the first read clock edge without a
+    // read, so the word is taken from them only in the cycle after a read
+    // and from a copy in flops after that.
+    localparam int unsigned HOLD_GROUPS = (WIDTH + SELECT_GROUP_W - 1) / SELECT_GROUP_W;
+
+    logic [HOLD_GROUPS-1:0] rd_fresh_q;
+    logic [      WIDTH-1:0] rd_held_q;
+
+    for (genvar group = 0; group < HOLD_GROUPS; group++) begin : g_hold
+      localparam int unsigned LOW = group * SELECT_GROUP_W;
+      localparam int unsigned BITS = (WIDTH - LOW < SELECT_GROUP_W) ? WIDTH - LOW : SELECT_GROUP_W;
+
+      hg_replica_reg #(
+          .WIDTH(1)
+      ) u_fresh (
+          .clk_i (clk_i),
+          .en_i  (1'b1),
+          .data_i(rd_en_i),
+          .data_o(rd_fresh_q[group])
+      );
+
+      assign rd_data_o[LOW+:BITS] = rd_fresh_q[group] ? rd_word[LOW+:BITS] : rd_held_q[LOW+:BITS];
+    end
+
+    always_ff @(posedge clk_i) begin
+      rd_held_q <= rd_data_o;
+    end
+
+    `HG_ASSERT(a_rd_data_held, clk_i, 1'b1, !rd_en_i |=> $stable(rd_data_o))
   end
 `endif
 

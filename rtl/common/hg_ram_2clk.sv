@@ -113,13 +113,11 @@ module hg_ram_2clk #(
     assign rd_tile = TILE_W'(rd_addr_i >> SLOT_W);
     assign wr_line = LINE_W'(wr_data_i);
 
-    // read select, held with the macro outputs while no read is made
+    // read select, used only in the cycle after a read
     logic [TILE_W-1:0] rd_tile_q;
 
     always_ff @(posedge clk_rd_i) begin
-      if (rd_en_i) begin
-        rd_tile_q <= rd_tile;
-      end
+      rd_tile_q <= rd_tile;
     end
 
     logic [LINE_W-1:0] rd_lines[2**TILE_W];
@@ -176,7 +174,41 @@ module hg_ram_2clk #(
       end
     end
 
-    assign rd_data_o = rd_lines[rd_tile_q][WIDTH-1:0];
+    logic [WIDTH-1:0] rd_word;
+
+    assign rd_word = rd_lines[rd_tile_q][WIDTH-1:0];
+
+    // The macro outputs are unknown from the first read clock edge without a
+    // read, so the word is taken from them only in the cycle after a read
+    // and from a copy in flops after that. The select is copied per 32
+    // output bits to keep its fanout short.
+    localparam int unsigned HOLD_GROUP_W = 32;
+    localparam int unsigned HOLD_GROUPS = (WIDTH + HOLD_GROUP_W - 1) / HOLD_GROUP_W;
+
+    logic [HOLD_GROUPS-1:0] rd_fresh_q;
+    logic [      WIDTH-1:0] rd_held_q;
+
+    for (genvar group = 0; group < HOLD_GROUPS; group++) begin : g_hold
+      localparam int unsigned LOW = group * HOLD_GROUP_W;
+      localparam int unsigned BITS = (WIDTH - LOW < HOLD_GROUP_W) ? WIDTH - LOW : HOLD_GROUP_W;
+
+      hg_replica_reg #(
+          .WIDTH(1)
+      ) u_fresh (
+          .clk_i (clk_rd_i),
+          .en_i  (1'b1),
+          .data_i(rd_en_i),
+          .data_o(rd_fresh_q[group])
+      );
+
+      assign rd_data_o[LOW+:BITS] = rd_fresh_q[group] ? rd_word[LOW+:BITS] : rd_held_q[LOW+:BITS];
+    end
+
+    always_ff @(posedge clk_rd_i) begin
+      rd_held_q <= rd_data_o;
+    end
+
+    `HG_ASSERT(a_rd_data_held, clk_rd_i, 1'b1, !rd_en_i |=> $stable(rd_data_o))
   end
 `endif
 
