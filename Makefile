@@ -67,16 +67,25 @@ ci-verify:
 	tail -n 60 $(CI_LOG)/verify.log; \
 	grep -q "^test PASS" $(CI_LOG)/verdicts && grep -q "^coverage PASS" $(CI_LOG)/verdicts
 
-# lint: Verilator -Wall and slang's default warnings on the shipped build,
-# warnings as errors; waivers sit in the RTL next to the line with a reason
+# register file models of the silicon build, which defines HG_RAM_MACROS
+RAM_MODELS := $(wildcard syn/models/*.v)
+
+# lint: Verilator -Wall and slang's default warnings on the flop build and the
+# silicon build, warnings as errors; waivers sit in the RTL next to the line
+# with a reason. Both tools read the register file models of the silicon
+# build, because they check the port widths against a module definition.
 lint:
 	$(VERILATOR) --lint-only -Wall -f $(TOP_F) --top-module hg_top
+	$(VERILATOR) --lint-only -Wall -f $(TOP_F) --top-module hg_top +define+HG_RAM_MACROS $(RAM_MODELS)
 	$(SLANG) -f $(TOP_F) --top hg_top -Werror -q
+	$(SLANG) -f $(TOP_F) --top hg_top -Werror -q -DHG_RAM_MACROS $(RAM_MODELS)
 
-# elab: Yosys reads the whole design and rejects latches, loops and bad nets
+# elab: Yosys reads the whole design and rejects latches, loops and bad nets,
+# once per build (see scripts/elab.tcl)
 elab:
 	mkdir -p $(BUILD)/elab
 	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -c scripts/elab.tcl
+	HG_ELAB_MACROS=1 $(YOSYS) -q -l $(BUILD)/elab/yosys_macros.log -c scripts/elab.tcl
 
 test: test-unit test-top
 

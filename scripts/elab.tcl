@@ -13,7 +13,20 @@ foreach line [split [read $handle] "\n"] {
 }
 close $handle
 
-yosys read_slang -DSYNTHESIS {*}$incdirs --top hg_top {*}$files
+# The silicon build reads the register files as black boxes, as synthesis
+# sees them through their liberty views, so the checks stop at the macro pins
+# and never reach the simulation models.
+set build flops
+set defines {}
+if {[info exists ::env(HG_ELAB_MACROS)]} {
+  set build macros
+  lappend defines -DHG_RAM_MACROS
+  foreach model [lsort [glob $root/syn/models/*.v]] {
+    yosys read_verilog -lib $model
+  }
+}
+
+yosys read_slang -DSYNTHESIS {*}$defines {*}$incdirs --top hg_top {*}$files
 yosys hierarchy -check -top hg_top
 yosys proc
 yosys opt_clean
@@ -26,7 +39,7 @@ yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
 # those are found in the netlist below
 yosys check -assert
 
-set netlist "$root/build/elab/design.il"
+set netlist "$root/build/elab/design_$build.il"
 yosys write_rtlil $netlist
 set handle [open $netlist r]
 set text [read $handle]
@@ -36,5 +49,5 @@ if {[llength $undriven] > 0} {
   foreach {match wire} $undriven {
     puts "undriven: $wire"
   }
-  error "undriven nets found"
+  error "undriven nets found in the $build build"
 }

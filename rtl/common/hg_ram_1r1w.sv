@@ -16,7 +16,12 @@ module hg_ram_1r1w #(
 
   // registered read data, a read of the address being written returns the
   // old word
+  //
+  // The array stays at module level, where testbenches and proofs reach it
+  // by hierarchical path. Under HG_RAM_MACROS it is unused.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [WIDTH-1:0] mem[DEPTH];
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // HG_RAM_MACROS selects the register file macros, as in the layout flow.
   // The proofs have no macro views and keep the flop array.
@@ -126,8 +131,15 @@ module hg_ram_1r1w #(
     assign rd_lane = LANE_W'(rd_addr_i) & LANE_W'(FOLD - 1);
     assign wr_slot = SLOT_W'(wr_line_addr);
     assign rd_slot = SLOT_W'(rd_line_addr);
-    assign wr_tile = TILE_W'(wr_line_addr >> SLOT_W);
-    assign rd_tile = TILE_W'(rd_line_addr >> SLOT_W);
+
+    // a RAM no deeper than one macro has no address bits above the slot
+    if (ROWS > 1) begin : g_tiles
+      assign wr_tile = TILE_W'(wr_line_addr >> SLOT_W);
+      assign rd_tile = TILE_W'(rd_line_addr >> SLOT_W);
+    end else begin : g_one_tile
+      assign wr_tile = '0;
+      assign rd_tile = '0;
+    end
 
     // write line and mask
     logic [LINE_W-1:0] wr_line;

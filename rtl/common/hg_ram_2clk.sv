@@ -21,7 +21,12 @@ module hg_ram_2clk #(
   // made. The user keeps a read and a write of one word in different cycles
   // of both clocks, because the two clocks may have no phase relation. Arrays
   // of more than MAX_FLOP_BITS bits go onto macros.
+  //
+  // The array stays at module level, where testbenches and proofs reach it
+  // by hierarchical path. Under HG_RAM_MACROS it is unused.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [WIDTH-1:0] mem[DEPTH];
+  /* verilator lint_on UNUSEDSIGNAL */
 
 `ifdef HG_RAM_MACROS
   // ASAP7 register files have separate write and read clocks
@@ -109,8 +114,16 @@ module hg_ram_2clk #(
 
     assign wr_slot = SLOT_W'(wr_addr_i);
     assign rd_slot = SLOT_W'(rd_addr_i);
-    assign wr_tile = TILE_W'(wr_addr_i >> SLOT_W);
-    assign rd_tile = TILE_W'(rd_addr_i >> SLOT_W);
+
+    // a RAM no deeper than one macro has no address bits above the slot
+    if (ROWS > 1) begin : g_tiles
+      assign wr_tile = TILE_W'(wr_addr_i >> SLOT_W);
+      assign rd_tile = TILE_W'(rd_addr_i >> SLOT_W);
+    end else begin : g_one_tile
+      assign wr_tile = '0;
+      assign rd_tile = '0;
+    end
+
     assign wr_line = LINE_W'(wr_data_i);
 
     // read select, used only in the cycle after a read

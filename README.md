@@ -126,8 +126,8 @@ same for the whole run.
 
 | Target | What it does | Wall time in `make ci` | CPU time |
 |---|---|---|---|
-| `make lint` | Verilator `-Wall` and slang on `hg_top` | 0:22 | 0:21 |
-| `make elab` | Yosys reads the design and rejects latches, loops and bad nets | 0:51 | 0:57 |
+| `make lint` | Verilator `-Wall` and slang on `hg_top`, in the flop build and in the silicon build (`HG_RAM_MACROS`, with the register file models) | 0:22 | 0:21 |
+| `make elab` | Yosys reads the design and rejects latches, loops and bad nets, in the flop build and in the silicon build (the register files as black boxes) | 0:51 | 0:57 |
 | `make test` | Unit testbenches and every top-level test | in `make ci` taken from the coverage run | |
 | `make coverage` | Line and branch coverage of `rtl/` over every test, and the test plan's cover points; in `make ci` also the test verdicts | 28:29 | 115:24 |
 | `make formal` | SymbiYosys proofs, 17 tasks | 0:01 to 5:18 per task | 18:22 in all |
