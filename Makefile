@@ -22,16 +22,17 @@ CI_LOG := $(BUILD)/ci
 # proof tasks of make ci, each a make target that runs one task
 FORMAL_TARGETS ?= $(addprefix formal-,$(FORMAL_TASKS))
 
-# make -j starts the jobs in this order: the coverage run and the mutants
-# first, as each begins with a testbench build that its runs wait for
-CI_ORDER = $(addprefix ci-,verify mutants $(FORMAL_TARGETS) lint elab)
+# make -j starts the jobs in this order: the coverage run, the mutants and the
+# macro tests first, as each begins with a testbench build that its runs wait
+# for
+CI_ORDER = $(addprefix ci-,verify mutants test-macros $(FORMAL_TARGETS) lint elab)
 
 ci:
 	@rm -rf $(CI_LOG) && mkdir -p $(CI_LOG) && date +%s > $(CI_LOG)/start
 	@$(MAKE) --no-print-directory -k -j $(CI_JOBS) $(CI_ORDER); \
 	status=$$?; \
 	echo; printf '%-32s %-6s %8s %8s\n' target result wall cpu; \
-	for target in lint elab test coverage $(FORMAL_TARGETS) mutants; do \
+	for target in lint elab test test-macros coverage $(FORMAL_TARGETS) mutants; do \
 		set -- FAIL 0 0; [ -f $(CI_LOG)/$$target.status ] && set -- $$(cat $(CI_LOG)/$$target.status) 0 0; \
 		printf '%-32s %-6s %5d:%02d %5d:%02d\n' $$target $$1 $$(($$2 / 60)) $$(($$2 % 60)) $$(($$3 / 60)) $$(($$3 % 60)); \
 	done; \
@@ -87,7 +88,7 @@ elab:
 	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -c scripts/elab.tcl
 	HG_ELAB_MACROS=1 $(YOSYS) -q -l $(BUILD)/elab/yosys_macros.log -c scripts/elab.tcl
 
-test: test-unit test-top
+test: test-unit test-top test-macros
 
 test-unit:
 	$(MAKE) -C dv/unit/buffer
