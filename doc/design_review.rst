@@ -898,3 +898,59 @@ and medium for a missed budget or target.
        +174.9 ps and hold +2.2 ps at the slow corner, setup +769.9 ps at the
        fast corner. Neither the whole design nor the queue manager was
        synthesized again.
+   * - R7-25
+     - Under ``HG_RAM_MACROS``, ``hg_ram_1r1w`` and ``hg_ram_2clk`` drove
+       their read data straight from the register file macros, so every
+       consumer that used a word after its read cycle relied on the macro
+       holding its read data while ``ren_in`` was low. The PDK does not
+       promise that. Its liberty views give the read port no function, and
+       its own models set the read data to X at every read clock edge
+       without a read. ``hg_async_fifo`` shows the RAM's read register as
+       its output word while the consumer stalls, which covers the receive
+       and transmit FIFOs of every MAC, and the ingress staging RAM does the
+       same. With models that drive random data at such edges, the silicon
+       build stopped on ``a_beat_stable`` of ``hg_ingress_port``
+       (``line_rate_64`` and ``ecc_multicast``, at about 15 us) or
+       ``a_sof_starts_frame`` of ``hg_buffer_write`` (``forwarding`` at
+       15 us, ``tt_gap_drop`` at 137 us).
+     - high
+     - Each wrapper takes the word from the macros only in the cycle after
+       a read and from a copy in flops after that, through one 2-to-1
+       multiplexer behind the row and lane select. The multiplexer select
+       is a copy of the read enable per 32 output bits. The output changes
+       only after a read, and a read of the address being written returns
+       the old word, exactly as in the flop build. Over ``hg_top`` this adds
+       10,996 flops (10,631 bits of read data in 82 macro RAMs and 365
+       select copies). The row, lane and tile selects load in every cycle,
+       because they matter only in the cycle after a read. The register
+       file models drive unknown read data after every read clock edge with
+       ``ren_in`` low (X in Icarus Verilog, random data in Verilator).
+     - ``make test-macros``, whose four tests fail with the earlier
+       wrappers and these models and pass with the fix. Assertion ``a_rd_data_held`` in
+       both wrappers. In the flop build, top-level tests ``forwarding``,
+       ``line_rate_64``, ``ecc_multicast``, ``reset_rx`` and
+       ``tx_underrun`` and unit testbenches ``unit-mac`` and
+       ``unit-buffer`` pass. ``make synth-unit UNIT=hg_mac`` gives 9,756
+       cells and 2,039 um2, with +989.1 ps of setup (the tile select of the
+       receive FIFO RAM to ``rx_word_o``) and -25.5 ps of hold at output
+       ports driven straight from a flop. ``make synth-unit UNIT=hg_policer``
+       gives 35,733 cells and 13,632 um2, with +68.0 ps of setup on a path
+       from ``eof_valid_i`` to ``eof_ready_o`` that reaches no RAM, +279.1 ps
+       on the read-modify-write of the RC state RAM and +21.1 ps of hold.
+       The whole design was not synthesized again.
+   * - R7-28
+     - ``make lint`` and ``make elab`` did not define ``HG_RAM_MACROS``, so
+       the macro branch of both RAM wrappers, the build that is laid out,
+       had never passed Verilator ``-Wall``, slang or the Yosys checks.
+       Verilator reported ``mem`` unused in both wrappers, and slang refused
+       the tile address shift of every RAM no deeper than one macro (the
+       ingress staging and per-frame FIFO RAMs) as a shift count overflow.
+     - medium
+     - ``make lint`` runs Verilator and slang, and ``make elab`` the Yosys
+       checks, on the flop build and on the silicon build. Verilator and
+       slang read the register file models, and Yosys reads the register
+       files as black boxes, as synthesis does. ``mem`` stays at module
+       level with a waiver, because testbenches and proofs reach it by
+       hierarchical path, and a RAM of one tile row has its tile address
+       tied to zero.
+     - ``make lint`` and ``make elab`` pass on both builds.

@@ -1107,6 +1107,19 @@ own checks.
        frames after the table's edges, with the middle column taken as the
        counter shows, are then compared with the model as ``RUNT`` frames of
        their stored length, and a few frames per port are forwarded.
+   * - ``make test-macros``
+     - The silicon build, with ``HG_RAM_MACROS`` defined and the register
+       file models of ``syn/models``, built in ``build/test_macros`` and run
+       with ``forwarding``, ``line_rate_64``, ``tt_gap_drop`` and
+       ``ecc_multicast``. These read RAMs of both wrappers and of both macro
+       kinds that ``hg_top`` maps to (``fakeregfile_128x64`` and
+       ``fakeregfile_32x46``), among them the MAC FIFOs, the ingress
+       staging RAM, the buffer, queue, TT slot and dispatch table RAMs and
+       the counters. The models drive random read data after every read
+       clock edge without a read, so a wrapper whose output depends on the
+       macro holding its data fails these tests. Each test checks what it
+       checks in the flop build. Tests that load a counter row by
+       hierarchical path reach only the flop array and are not run here.
 
 Unit testbenches and proofs
 ---------------------------

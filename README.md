@@ -98,12 +98,13 @@ frames with a host over AXI4-Stream.
 
 `bash .ci/run` installs what the flow needs (tshark, ccache and rsync from
 Debian, scapy from PyPI) and runs `make ci`. `make ci` runs lint, elab,
-test, coverage, formal and mutants side by side. The builds, test runs,
-proof tasks and mutants share one job slot per core (`CI_JOBS`, the core
-count by default) through the make jobserver, so no more jobs run than
-there are cores. The coverage run and the mutants are started first,
-because each begins with a testbench build that its runs wait for. The
-proof tasks follow, longest first, and lint and elab come last.
+test, the macro tests, coverage, formal and mutants side by side. The
+builds, test runs, proof tasks and mutants share one job slot per core
+(`CI_JOBS`, the core count by default) through the make jobserver, so no
+more jobs run than there are cores. The coverage run, the mutants and the
+macro tests are started first, because each begins with a testbench build
+that its runs wait for. The proof tasks follow, longest first, and lint
+and elab come last.
 
 The test verdicts of `make ci` come from the coverage run, which builds
 the testbench once with assertions and coverage on and runs every
@@ -128,7 +129,8 @@ same for the whole run.
 |---|---|---|---|
 | `make lint` | Verilator `-Wall` and slang on `hg_top`, in the flop build and in the silicon build (`HG_RAM_MACROS`, with the register file models) | 0:22 | 0:21 |
 | `make elab` | Yosys reads the design and rejects latches, loops and bad nets, in the flop build and in the silicon build (the register files as black boxes) | 0:51 | 0:57 |
-| `make test` | Unit testbenches and every top-level test | in `make ci` taken from the coverage run | |
+| `make test` | Unit testbenches, every top-level test and the macro tests | in `make ci` taken from the coverage run | |
+| `make test-macros` | Four top-level tests on the silicon build (`HG_RAM_MACROS` with the register file models), in `build/test_macros` | not yet run in `make ci` | 19:29 alone with `TEST_JOBS=2`, 3:06 of it in the runs |
 | `make coverage` | Line and branch coverage of `rtl/` over every test, and the test plan's cover points; in `make ci` also the test verdicts | 28:29 | 115:24 |
 | `make formal` | SymbiYosys proofs, 17 tasks | 0:01 to 5:18 per task | 18:22 in all |
 | `make mutants` | Planted one-line faults, each run against its test | 14:07 | 22:35 |

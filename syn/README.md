@@ -51,13 +51,21 @@ other port to the core clock.
 
 ## RAMs
 
-Under `HG_RAM_MACROS`, which only this flow defines, `hg_ram_1r1w` builds a
-RAM of more than 4,096 bits from the macro kind of least total area and keeps
-smaller ones in flops. Narrow words are packed a power of two to a line and
-written through the bit mask. The registered row select is copied per 32
-output bits in a kept `hg_replica_reg`, because one copy becomes a long buffer
-chain. `hg_ram_2clk` maps the same way without packing, for `hg_async_fifo`
-storage above 4,096 bits and ingress FIFOs from 1,024 bits.
+Under `HG_RAM_MACROS`, which this flow, `make lint`, `make elab` and
+`make test-macros` define, `hg_ram_1r1w` builds a RAM of more than 4,096 bits
+from the macro kind of least total area and keeps smaller ones in flops.
+Narrow words are packed a power of two to a line and written through the bit
+mask. The registered row select is copied per 32 output bits in a kept
+`hg_replica_reg`, because one copy becomes a long buffer chain. `hg_ram_2clk`
+maps the same way without packing, for `hg_async_fifo` storage above 4,096
+bits and ingress FIFOs from 1,024 bits.
+
+Both wrappers take the read data from the macros only in the cycle after a
+read and keep a copy of it in flops, which drives the output until the next
+read, so the output never depends on what a macro drives while its read port
+is disabled. This adds one flop per output bit of each macro RAM and a copy
+of the read enable per 32 output bits, 10,996 flops over the 82 macro RAMs of
+`hg_top`, and a 2-to-1 multiplexer on the read data.
 
 | Macro | Words x bits | Outline (um) | Area (um2) |
 |---|---|---|---|
@@ -69,9 +77,12 @@ The PDK's views have signal pins on M4 at every other track along one edge, a
 liberty view without a logic function at one typical condition (0.7 V, 25 °C)
 used at both corners, 218 ps from clock to read data and 50 ps of setup and
 hold, and no GDS. Their Verilog models cannot be used, so `models/` holds
-behavioral models without delays, which read data that holds while `ren_in`
-is low, an active-high write mask and the old line on a read of the line
-being written.
+behavioral models without delays. Like the PDK's models, they drive unknown
+read data after a read clock edge with `ren_in` low (X in Icarus Verilog,
+random data in Verilator, which would turn an X into one constant for the
+whole run). They read an active-high write mask and return the old line on a
+read of the line being written. Every simulation of the silicon build uses
+them.
 
 ## Layout
 
@@ -120,13 +131,13 @@ no fix yet. Hold fails only at output ports driven straight from a flop
 
 | `make synth-unit UNIT=` | Cells | Register files | Area (um2) | Setup (ps) | Hold (ps) |
 |---|---|---|---|---|---|
-| `hg_mac` | 9,430 | 8 | 1,970 | +1,111.8 | -25.5 |
+| `hg_mac` | 9,756 | 8 | 2,039 | +989.1 | -25.5 |
 | `hg_time_base` | 14,018 | 0 | 2,216 | +445.4 | +21.1 |
 | `hg_reconfig` | 21,544 | 16 | 7,429 | +419.4 | +21.1 |
 | `hg_ingress_port` | 29,346 | 15 | 5,694 | +450.2 | +2.2 |
 | `hg_queue_port` | 30,103 | 64 | 21,581 | +338.1 | +2.2 |
 | `hg_sync` | 34,357 | 0 | 4,729 | +42.8 | +21.1 |
-| `hg_policer` | 35,833 | 32 | 13,597 | +122.5 | +21.1 |
+| `hg_policer` | 35,733 | 32 | 13,632 | +68.0 | +21.1 |
 | `hg_classifier` | 35,127 | 232 | 68,559 | +642.0 | +19.0 |
 | `hg_egress_lane` | 43,034 | 16 | 10,858 | +174.9 | +2.2 |
 | `hg_mgmt` | 65,013 | 104 | 37,301 | +486.0 | +11.3 |
