@@ -22,16 +22,17 @@ CI_LOG := $(BUILD)/ci
 # proof tasks of make ci, each a make target that runs one task
 FORMAL_TARGETS ?= $(addprefix formal-,$(FORMAL_TASKS))
 
-# make -j starts the jobs in this order: the coverage run and the mutants
-# first, as each begins with a testbench build that its runs wait for
-CI_ORDER = $(addprefix ci-,verify mutants $(FORMAL_TARGETS) lint elab)
+# make -j starts the jobs in this order: the coverage run, the mutants and the
+# macro tests first, as each begins with a testbench build that its runs wait
+# for
+CI_ORDER = $(addprefix ci-,verify mutants test-macros $(FORMAL_TARGETS) lint elab)
 
 ci:
 	@rm -rf $(CI_LOG) && mkdir -p $(CI_LOG) && date +%s > $(CI_LOG)/start
 	@$(MAKE) --no-print-directory -k -j $(CI_JOBS) $(CI_ORDER); \
 	status=$$?; \
 	echo; printf '%-32s %-6s %8s %8s\n' target result wall cpu; \
-	for target in lint elab test coverage $(FORMAL_TARGETS) mutants; do \
+	for target in lint elab test test-macros coverage $(FORMAL_TARGETS) mutants; do \
 		set -- FAIL 0 0; [ -f $(CI_LOG)/$$target.status ] && set -- $$(cat $(CI_LOG)/$$target.status) 0 0; \
 		printf '%-32s %-6s %5d:%02d %5d:%02d\n' $$target $$1 $$(($$2 / 60)) $$(($$2 % 60)) $$(($$3 / 60)) $$(($$3 % 60)); \
 	done; \
@@ -67,18 +68,27 @@ ci-verify:
 	tail -n 60 $(CI_LOG)/verify.log; \
 	grep -q "^test PASS" $(CI_LOG)/verdicts && grep -q "^coverage PASS" $(CI_LOG)/verdicts
 
-# lint: Verilator -Wall and slang's default warnings on the shipped build,
-# warnings as errors; waivers sit in the RTL next to the line with a reason
+# register file models of the silicon build, which defines HG_RAM_MACROS
+RAM_MODELS := $(wildcard syn/models/*.v)
+
+# lint: Verilator -Wall and slang's default warnings on the flop build and the
+# silicon build, warnings as errors; waivers sit in the RTL next to the line
+# with a reason. Both tools read the register file models of the silicon
+# build, because they check the port widths against a module definition.
 lint:
 	$(VERILATOR) --lint-only -Wall -f $(TOP_F) --top-module hg_top
+	$(VERILATOR) --lint-only -Wall -f $(TOP_F) --top-module hg_top +define+HG_RAM_MACROS $(RAM_MODELS)
 	$(SLANG) -f $(TOP_F) --top hg_top -Werror -q
+	$(SLANG) -f $(TOP_F) --top hg_top -Werror -q -DHG_RAM_MACROS $(RAM_MODELS)
 
-# elab: Yosys reads the whole design and rejects latches, loops and bad nets
+# elab: Yosys reads the whole design and rejects latches, loops and bad nets,
+# once per build (see scripts/elab.tcl)
 elab:
 	mkdir -p $(BUILD)/elab
 	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -c scripts/elab.tcl
+	HG_ELAB_MACROS=1 $(YOSYS) -q -l $(BUILD)/elab/yosys_macros.log -c scripts/elab.tcl
 
-test: test-unit test-top
+test: test-unit test-top test-macros
 
 test-unit:
 	$(MAKE) -C dv/unit/buffer
