@@ -56,9 +56,10 @@ module hg_cell_links
   localparam int unsigned TAG_W = HG_PORT_W;
 
   typedef enum logic [1:0] {
-    READ_POP    = 2'd0,
-    READ_WALK   = 2'd1,
-    READ_REPAIR = 2'd2
+    READ_POP     = 2'd0,
+    READ_WALK    = 2'd1,
+    READ_REPAIR  = 2'd2,
+    READ_RECHECK = 2'd3
   } read_kind_e;
 
   typedef struct packed {
@@ -71,6 +72,7 @@ module hg_cell_links
   typedef struct packed {
     logic             bad_copy;
     logic             walk;
+    logic             duplicate;
     logic [TAG_W-1:0] tag;
     hg_cell_t         address;
     logic             corrected;
@@ -93,10 +95,12 @@ module hg_cell_links
   // write port, shared by both copies
   logic          write;
   logic          repair_write;
+  logic          repair_answered;
   hg_cell_t      write_cell;
   hg_cell_t      write_next;
 
-  assign repair_write     = repair_state_q == REPAIR_WRITE && !init_wr_i && !alloc_wr_i;
+  assign repair_write = repair_state_q == REPAIR_WRITE && !repair_q.duplicate
+                      && !init_wr_i && !alloc_wr_i;
   assign splice_wr_free_o = !init_wr_i && !alloc_wr_i && repair_state_q != REPAIR_WRITE;
 
   always_comb begin
@@ -207,7 +211,7 @@ module hg_cell_links
           read[copy]             = 1'b1;
           read_cell[copy]        = repair_q.address;
           read_tag[copy].valid   = 1'b1;
-          read_tag[copy].kind    = READ_REPAIR;
+          read_tag[copy].kind    = repair_q.duplicate ? READ_RECHECK : READ_REPAIR;
           read_tag[copy].tag     = repair_q.tag;
           read_tag[copy].address = repair_q.address;
         end
@@ -276,6 +280,33 @@ module hg_cell_links
     `HG_INVARIANT(a_decoder_aligned, clk_i, rst_ni, decoded_valid == stage2_q[copy].valid)
   end
 
+  // A word can fail again in the reads already in flight when its repair was
+  // queued, until the block stops new reads. Such a failure is answered
+  // after the first but neither reported nor repaired again.
+  localparam int unsigned QUEUE_PTR_W = $clog2(REPAIR_DEPTH);
+
+  repair_t [REPAIR_DEPTH-1:0] queue_q;
+  logic    [REPAIR_DEPTH-1:0] queue_valid_q;
+  logic    [             1:0] normal_read;
+  logic    [             1:0] duplicate;
+  logic    [             1:0] report;
+
+  always_comb begin
+    for (int unsigned copy = 0; copy < 2; copy++) begin
+      normal_read[copy] = stage2_q[copy].kind == READ_POP || stage2_q[copy].kind == READ_WALK;
+      duplicate[copy] = repair_state_q != REPAIR_IDLE && repair_q.bad_copy == copy[0]
+                     && repair_q.address == stage2_q[copy].address;
+      for (int unsigned slot = 0; slot < REPAIR_DEPTH; slot++) begin
+        if (queue_valid_q[slot] && queue_q[slot].bad_copy == copy[0]
+            && queue_q[slot].address == stage2_q[copy].address) begin
+          duplicate[copy] = 1'b1;
+        end
+      end
+      report[copy] = (corrected[copy] || uncorrectable[copy])
+                  && (stage2_q[copy].kind == READ_REPAIR || (normal_read[copy] && !duplicate[copy]));
+    end
+  end
+
   // error reports
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -283,7 +314,7 @@ module hg_cell_links
       ecc_event_o <= '0;
     end else begin
       for (int unsigned copy = 0; copy < 2; copy++) begin
-        ecc_valid_o[copy]               <= corrected[copy] || uncorrectable[copy];
+        ecc_valid_o[copy]               <= report[copy];
         ecc_event_o[copy].ram           <= (copy == COPY_A) ? HG_RAM_LINK_A : HG_RAM_LINK_B;
         ecc_event_o[copy].uncorrectable <= uncorrectable[copy];
         ecc_event_o[copy].address       <= 18'(stage2_q[copy].address);
@@ -300,10 +331,11 @@ module hg_cell_links
 
   always_comb begin
     for (int unsigned copy = 0; copy < 2; copy++) begin
-      failed[copy] = stage2_q[copy].valid && stage2_q[copy].kind != READ_REPAIR
+      failed[copy] = stage2_q[copy].valid && normal_read[copy]
                   && (uncorrectable[copy] || corrected[copy]);
       failed_entry[copy].bad_copy = copy[0];
       failed_entry[copy].walk = stage2_q[copy].kind == READ_WALK;
+      failed_entry[copy].duplicate = duplicate[copy];
       failed_entry[copy].tag = stage2_q[copy].tag;
       failed_entry[copy].address = stage2_q[copy].address;
       failed_entry[copy].corrected = corrected[copy];
@@ -312,28 +344,35 @@ module hg_cell_links
   end
 
   // repair queue, up to one failure per copy each cycle
-  localparam int unsigned QUEUE_PTR_W = $clog2(REPAIR_DEPTH);
-
-  repair_t [REPAIR_DEPTH-1:0] queue_q;
-  logic    [ QUEUE_PTR_W-1:0] queue_read_q;
-  logic    [ QUEUE_PTR_W-1:0] queue_write_q;
-  logic    [   QUEUE_PTR_W:0] queue_count_q;
-  logic                       queue_take;
-  logic    [   QUEUE_PTR_W:0] queue_count_d;
+  logic [ QUEUE_PTR_W-1:0] queue_read_q;
+  logic [ QUEUE_PTR_W-1:0] queue_write_q;
+  logic [   QUEUE_PTR_W:0] queue_count_q;
+  logic                    queue_take;
+  logic [   QUEUE_PTR_W:0] queue_count_d;
+  logic [REPAIR_DEPTH-1:0] queue_valid_d;
 
   assign queue_take = repair_state_q == REPAIR_IDLE && queue_count_q != '0;
   assign queue_count_d = queue_count_q + (QUEUE_PTR_W + 1)'(failed[0])
                        + (QUEUE_PTR_W + 1)'(failed[1]) - (QUEUE_PTR_W + 1)'(queue_take);
+
+  always_comb begin
+    queue_valid_d = queue_valid_q;
+    if (queue_take) queue_valid_d[queue_read_q] = 1'b0;
+    if (failed[0]) queue_valid_d[queue_write_q] = 1'b1;
+    if (failed[1]) queue_valid_d[queue_write_q+QUEUE_PTR_W'(failed[0])] = 1'b1;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       queue_read_q  <= '0;
       queue_write_q <= '0;
       queue_count_q <= '0;
+      queue_valid_q <= '0;
     end else begin
       queue_read_q  <= queue_read_q + QUEUE_PTR_W'(queue_take);
       queue_write_q <= queue_write_q + QUEUE_PTR_W'(failed[0]) + QUEUE_PTR_W'(failed[1]);
       queue_count_q <= queue_count_d;
+      queue_valid_q <= queue_valid_d;
     end
   end
 
@@ -346,7 +385,9 @@ module hg_cell_links
   // rewritten, since the cell could otherwise be linked by the write path
   // before the repair write lands on it. A corrected word is not read again.
   // It still passes through the read and wait states, so the reads in flight
-  // when the block was raised are answered before it.
+  // when the block was raised are answered before it. A duplicate comes after
+  // the repair of its word and is answered without a write, its uncorrectable
+  // copy from a silent read of the rewritten word.
   logic     repair_check;
   logic     repair_good;
   hg_cell_t repair_fetched;
@@ -368,8 +409,9 @@ module hg_cell_links
     end
   end
 
-  assign repair_broken  = repair_check && !repair_good;
-  assign repair_respond = repair_broken || repair_write;
+  assign repair_answered = repair_write || (repair_state_q == REPAIR_WRITE && repair_q.duplicate);
+  assign repair_broken   = repair_check && !repair_good;
+  assign repair_respond  = repair_broken || repair_answered;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -392,7 +434,7 @@ module hg_cell_links
           repair_state_q <= repair_good ? REPAIR_WRITE : REPAIR_IDLE;
         end
         REPAIR_WRITE: begin
-          if (repair_write) repair_state_q <= REPAIR_IDLE;
+          if (repair_answered) repair_state_q <= REPAIR_IDLE;
         end
         default: repair_state_q <= REPAIR_IDLE;
       endcase
@@ -467,5 +509,23 @@ module hg_cell_links
   `HG_INVARIANT(a_splice_write_allowed, clk_i, rst_ni, !splice_wr_i || splice_wr_free_o)
   `HG_INVARIANT(a_init_alone, clk_i, rst_ni, !(init_wr_i && alloc_wr_i))
   `HG_ASSERT(a_walk_one_outstanding, clk_i, rst_ni, (walk_grant & walk_outstanding_q) == '0)
+  `HG_INVARIANT(a_queue_valid, clk_i, rst_ni, $countones(queue_valid_q) == 32'(queue_count_q))
+
+  // a repair write leaves no other repair of the same cell queued
+`ifndef SYNTHESIS
+  logic repair_again;
+
+  always_comb begin
+    repair_again = 1'b0;
+    for (int unsigned slot = 0; slot < REPAIR_DEPTH; slot++) begin
+      if (queue_valid_q[slot] && !queue_q[slot].duplicate
+          && queue_q[slot].address == repair_q.address) begin
+        repair_again = 1'b1;
+      end
+    end
+  end
+
+  `HG_INVARIANT(a_one_repair_per_error, clk_i, rst_ni, !repair_write || !repair_again)
+`endif
 
 endmodule
