@@ -543,6 +543,160 @@ task automatic test_link_writeback();
   multicast_percent = 10;
 endtask
 
+// repair writes of the link RAMs, by cell
+hg_cell_t repair_log[$];
+
+always @(negedge clk) begin
+  if (rst_n && dut.u_links.repair_write) repair_log.push_back(dut.u_links.repair_q.address);
+end
+
+// walks of one cell from five ports, three of them requested in the same
+// cycle, so that the arbiter issues their reads back to back
+task automatic close_walks(frame_c frame, string what);
+  int unsigned                ports      [5] = '{0, 1, 8, 4, 6};
+  int unsigned                starts     [5] = '{0, 0, 0, 1, 3};
+  int                         taken_cycle[5] = '{-1, -1, -1, -1, -1};
+  logic        [HG_PORTS-1:0] pending;
+  int unsigned                early;
+  int unsigned                cycle;
+
+  pending = '0;
+  cycle   = 0;
+  while ((cycle < 4 || pending != '0) && cycle < 1000) begin
+    foreach (ports[index]) begin
+      if (starts[index] == cycle) begin
+        link_rd_valid[ports[index]] = 1'b1;
+        link_rd_cell[ports[index]]  = frame.chain.head;
+        pending[ports[index]]       = 1'b1;
+      end
+    end
+    #1;
+    foreach (ports[index]) begin
+      if (pending[ports[index]] && link_rd_ready[ports[index]]) taken_cycle[index] = int'(cycle);
+    end
+    pending &= ~link_rd_ready;
+    @(negedge clk);
+    link_rd_valid = pending;
+    cycle++;
+  end
+
+  early = 0;
+  foreach (ports[index]) begin
+    hg_cell_t next;
+    bit       broken;
+    while (link_rsp_queue[ports[index]].size() == 0) @(negedge clk);
+    next   = link_rsp_queue[ports[index]].pop_front();
+    broken = link_broken_queue[ports[index]].pop_front();
+    check(!broken && next == frame.chain.tail, $sformatf(
+          "%s: walk of port %0d answered with the corrected link", what, ports[index]));
+    if (taken_cycle[index] >= 0 && taken_cycle[index] <= 2) early++;
+  end
+  check(early >= 3, $sformatf("%s: %0d walks taken in the first three cycles", what, early));
+endtask
+
+function automatic int unsigned repairs_of(hg_cell_t cell_number);
+  int unsigned count;
+  count = 0;
+  foreach (repair_log[index]) if (repair_log[index] == cell_number) count++;
+  return count;
+endfunction
+
+// one error, however many reads of its word are in flight, is reported once
+// and repaired once
+task automatic test_link_close_walks();
+  frame_c                          frame;
+  frame_c                          frames   [$];
+  hg_ecc_event_t                   expected;
+  logic          [LINK_CODE_W-1:0] clean;
+
+  egress_hold       = 1'b1;
+  multicast_percent = 0;
+  drop_percent      = 0;
+  for (int ram = 0; ram < 3; ram++) ecc_log[ram].delete();
+  repair_log.delete();
+  frame = offer(2, HG_TC_BE4, 4);
+  frames.push_back(frame);
+  wait_chains(frames);
+  while (admit_queue.size() != 0) @(negedge clk);
+  idle_cycles(2);
+  withdraw_jobs(frame);
+  clean                  = link_word(1, frame.chain.head);
+
+  expected.ram           = HG_RAM_LINK_B;
+  expected.uncorrectable = 1'b0;
+  expected.address       = 18'(frame.chain.head);
+  expected.syndrome      = '0;
+
+  // single-bit error in copy B
+  flip_link(1, frame.chain.head, 4);
+  close_walks(frame, "copy B single");
+  idle_cycles(20);
+  check(ecc_log[HG_RAM_LINK_B].size() == 1 && count_events(HG_RAM_LINK_B, expected, 1'b0) == 1,
+        $sformatf(
+        "copy B flip under close walks reported %0d times, once expected",
+        ecc_log[HG_RAM_LINK_B].size()
+        ));
+  check(repair_log.size() == 1 && repairs_of(frame.chain.head) == 1, $sformatf(
+        "copy B flip under close walks repaired %0d times, once expected", repair_log.size()));
+  check(link_word(0, frame.chain.head) == clean && link_word(1, frame.chain.head) == clean,
+        "copy B flip written back to both copies");
+  check(ecc_log[HG_RAM_LINK_A].size() == 0, "no copy A report from walks");
+
+  // double-bit error in copy B, repaired from copy A, which holds a single-bit error
+  for (int ram = 0; ram < 3; ram++) ecc_log[ram].delete();
+  repair_log.delete();
+  flip_link(1, frame.chain.head, 2);
+  flip_link(1, frame.chain.head, 7);
+  flip_link(0, frame.chain.head, 6);
+  close_walks(frame, "copy B double");
+  idle_cycles(20);
+  expected.uncorrectable = 1'b1;
+  check(ecc_log[HG_RAM_LINK_B].size() == 1 && count_events(HG_RAM_LINK_B, expected, 1'b0) == 1,
+        $sformatf(
+        "copy B double-bit error under close walks reported %0d times, once expected",
+        ecc_log[HG_RAM_LINK_B].size()
+        ));
+  expected.ram           = HG_RAM_LINK_A;
+  expected.uncorrectable = 1'b0;
+  check(ecc_log[HG_RAM_LINK_A].size() == 1 && count_events(HG_RAM_LINK_A, expected, 1'b0) == 1,
+        $sformatf(
+        "copy A flip read by the repair reported %0d times, once expected",
+        ecc_log[HG_RAM_LINK_A].size()
+        ));
+  check(repair_log.size() == 1 && repairs_of(frame.chain.head) == 1, $sformatf(
+        "copy B double-bit error repaired %0d times, once expected", repair_log.size()));
+  check(link_word(0, frame.chain.head) == clean && link_word(1, frame.chain.head) == clean,
+        "copy B repaired from copy A in both copies");
+
+  // single-bit error in copy A: the walks read copy B only, and the pop that
+  // takes the cell from its free list finds the error
+  for (int ram = 0; ram < 3; ram++) ecc_log[ram].delete();
+  repair_log.delete();
+  flip_link(0, frame.chain.head, 8);
+  close_walks(frame, "copy A single");
+  idle_cycles(20);
+  check(
+      ecc_log[HG_RAM_LINK_A].size() == 0 && ecc_log[HG_RAM_LINK_B].size() == 0
+        && repair_log.size() == 0,
+      "walks leave the copy A flip alone");
+  egress_copy(0, frame, 1'b0);
+  retire(frame);
+  send_release(0, frame);
+  egress_hold = 1'b0;
+  max_beats   = 8;
+  random_traffic(3 * CELLS / 2, HG_PORTS);
+  wait_quiet("close walks pop");
+  check(ecc_log[HG_RAM_LINK_A].size() == 1 && count_events(HG_RAM_LINK_A, expected, 1'b0) == 1,
+        $sformatf(
+        "copy A flip reported %0d times by pops, once expected", ecc_log[HG_RAM_LINK_A].size()));
+  check(repair_log.size() == 1 && repairs_of(frame.chain.head) == 1, $sformatf(
+        "copy A flip repaired %0d times, once expected", repair_log.size()));
+  check(ecc_log[HG_RAM_LINK_B].size() == 0 && ecc_log[HG_RAM_DATA].size() == 0,
+        "no other error after the copy A flip");
+  check_pool("close walks", 0);
+  multicast_percent = 10;
+endtask
+
 initial begin
   int unsigned seed;
   if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
@@ -592,6 +746,8 @@ initial begin
   test_link_ecc(3'b100, 1'b1);
   $display("[%0t] link write-back", $time);
   test_link_writeback();
+  $display("[%0t] close walks of a word in error", $time);
+  test_link_close_walks();
   $display("[%0t] low free count", $time);
   test_low_free();
   $display("[%0t] random traffic", $time);
