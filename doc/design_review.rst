@@ -898,3 +898,34 @@ and medium for a missed budget or target.
        +174.9 ps and hold +2.2 ps at the slow corner, setup +769.9 ps at the
        fast corner. Neither the whole design nor the queue manager was
        synthesized again.
+   * - R7-26
+     - A single-bit error in copy B of a cell link was logged once for each
+       walk of its cell that was in flight when the first walk found it, and
+       the cell was written back as many times. The copies of a multicast
+       frame walk the same cell within a few cycles, one read per cycle, and
+       new link reads are blocked only from the cycle after the first failing
+       read is decoded, so up to three more walks read the word before its
+       repair. A multicast frame to three MAC ports and the host gave
+       ``ECC_CORR_COUNT`` 4 for copy B. A double-bit error in copy B was
+       counted in the same way.
+     - medium
+     - A failing read of a cell and copy whose failure is already in the
+       repair queue or the repair engine is marked as a duplicate. It is
+       queued, so its read is answered after the repair with the corrected
+       link, but it is neither reported nor written back. An uncorrectable
+       duplicate is answered from a read of the rewritten word that reports
+       nothing. Assertion ``a_one_repair_per_error`` fails a repair write
+       while another repair of the same cell is queued, and
+       ``a_queue_valid`` ties the valid bits of the repair queue to its
+       count.
+     - Unit testbench ``unit-buffer`` (walks of one cell from five ports,
+       three requested in the same cycle, with a single-bit error in copy B,
+       a double-bit error in copy B over a single-bit error in copy A, and a
+       single-bit error in copy A found by a later pop, each reported and
+       written back once), which counts four reports and four repair writes
+       of the copy B errors without the fix. Top-level tests
+       ``ecc_link_b_multicast``, ``ecc_multicast``, ``queue_ecc``,
+       ``queue_ecc_multicast``, ``irq_ecc_logs``, ``multicast_all``,
+       ``forwarding`` and ``buffer_exhaustion``. ``formal-buffer-bmc``
+       passes to depth 32, and ``formal-buffer-cover`` reaches its five
+       covers. Mutants M02 and M04 are still killed by ``unit-buffer``.

@@ -1122,8 +1122,13 @@ Unit testbenches and proofs
        exhaustion and refill of every free list, single and double-bit errors
        in each link copy and in data with cell counts afterwards, write-back
        of a corrected link (one report, the word clean on the next read, a
-       second flip in the same word corrected again), same-cycle descriptor
-       write, read and release of one handle, random traffic from nine ports.
+       second flip in the same word corrected again), one error under walks
+       of its cell from five ports, three requested in the same cycle (a
+       single-bit error in copy B, a double-bit error in copy B over a
+       single-bit error in copy A, and a single-bit error in copy A found by a
+       later pop, each reported once and written back once, every walk
+       answered with the right link), same-cycle descriptor write, read and
+       release of one handle, random traffic from nine ports.
    * - ``dv/unit/classifier``
      - A walk forced to revisit a bucket, a full-table insertion refused with
        the table unchanged, lookups at one per cycle against a model while
