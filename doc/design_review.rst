@@ -929,3 +929,5 @@ and medium for a missed budget or target.
        ``forwarding`` and ``buffer_exhaustion``. ``formal-buffer-bmc``
        passes to depth 32, and ``formal-buffer-cover`` reaches its five
        covers. Mutants M02 and M04 are still killed by ``unit-buffer``.
+       ``make synth-unit UNIT=hg_buffer_manager``: setup +215.7 ps at the
+       slow corner and hold +1.9 ps at the fast corner.
