@@ -36,9 +36,13 @@ module hg_launch_time
   typedef logic signed [REL_W-1:0] rel_t;
 
   localparam rel_t LEAD = rel_t'(HG_DISPATCH_LEAD_NS);
-  localparam rel_t REL_MAX = {1'b0, {(REL_W - 1) {1'b1}}};
-  // the guard needs no entry time further ahead than this
-  localparam rel_t GUARD_HORIZON = rel_t'(1) <<< 30;
+  localparam hg_cycle_ns_t MIN_CYCLE = hg_cycle_ns_t'(512);
+
+  // The guard needs no entry time more than 2^29 ns ahead. A later one is
+  // cut to the first multiple of 2^29 ns of continuous time beyond that,
+  // which moves only every 2^29 ns, so the held guard time stays put.
+  localparam int unsigned HORIZON_W = 29;
+  localparam rel_t HORIZON_TOP = rel_t'(1) <<< (HORIZON_W + 1);
 
   // evaluation pipeline: the entry time relative to now, from one time sample
   logic                            eval1_valid_q;
@@ -65,6 +69,8 @@ module hg_launch_time
   /* verilator lint_on UNUSEDSIGNAL */
   hg_cycle_num_t                   eval3_target_q;
   rel_t                            eval3_rel_q;
+  rel_t                            eval3_horizon_q;
+  logic                            eval3_far_q;
   logic                            eval3_early_q;
   logic                            eval4_valid_q;
   logic          [      TAG_W-1:0] eval4_q;
@@ -88,27 +94,40 @@ module hg_launch_time
   hg_ns_t                          result_sync_q;
   hg_ns_t                          result_cont_q;
 
-  logic signed   [      REL_W-1:0] cycles2;
+  rel_t                            cycle1;
+  rel_t                            cycles2;
+  logic                            far1;
   rel_t                            rel3;
-  // clamped to 2^30, so the high bits are zero or a sign
+  logic                            beyond3;
+  // at most 2^30, so the high bits are zero or a sign
   /* verilator lint_off UNUSEDSIGNAL */
   rel_t                            guard_rel;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  assign cycle1 = rel_t'(eval1_time_q.cycle_len_ns);
+  assign far1   = !eval1_ahead_q[31] && eval1_ahead_q > 32'd2;
+
   always_comb begin
     unique case (eval1_ahead_q)
       32'd0:   cycles2 = '0;
-      32'd1:   cycles2 = rel_t'(eval1_time_q.cycle_len_ns);
-      32'd2:   cycles2 = rel_t'(eval1_time_q.cycle_len_ns) <<< 1;
-      default: cycles2 = -rel_t'(eval1_time_q.cycle_len_ns);
+      32'd1:   cycles2 = cycle1;
+      default: cycles2 = eval1_ahead_q[31] ? -cycle1 : cycle1 <<< 1;
     endcase
   end
 
   // An entry more than one cycle behind is taken as one cycle behind. Its
   // launch time is then still in the past, so the frame leaves at once as
   // late, and no launch time wraps below zero.
-  assign rel3 = eval2_far_q ? REL_MAX : eval2_cycles_q + rel_t'(eval2_within_q);
-  assign guard_rel = (eval3_rel_q > GUARD_HORIZON) ? GUARD_HORIZON : eval3_rel_q;
+  //
+  // An entry more than two cycles ahead, which the seek after a start can
+  // leave with a short cycle, is taken as two cycles ahead and is never due.
+  // Its guard time then lies before its entry time and moves only at a cycle
+  // start. A guard time clamped far ahead would let lower-class frames
+  // committed against it still be on the wire when the entry comes within
+  // two cycles.
+  assign rel3 = eval2_cycles_q + rel_t'(eval2_within_q);
+  assign beyond3 = eval3_rel_q > eval3_horizon_q;
+  assign guard_rel = beyond3 ? eval3_horizon_q : eval3_rel_q;
 
   // the low ns of continuous time, kept for the guard time of the last stage
   logic [31:0] eval4_cont_q;
@@ -145,19 +164,21 @@ module hg_launch_time
     eval2_target_q <= eval1_target_q;
     eval2_cycles_q <= cycles2;
     eval2_within_q <= eval1_within_q;
-    eval2_far_q <= !eval1_ahead_q[31] && eval1_ahead_q > 32'd2;
+    eval2_far_q <= far1;
     eval2_early_q <= eval1_limit_cycles_q[31] || (eval1_limit_cycles_q == '0 && eval1_limit_ns_q);
 
     eval3_q <= eval2_q;
     eval3_time_q <= eval2_time_q;
     eval3_target_q <= eval2_target_q;
     eval3_rel_q <= rel3;
+    eval3_horizon_q <= HORIZON_TOP - rel_t'(eval2_time_q.continuous_ns[HORIZON_W-1:0]);
+    eval3_far_q <= eval2_far_q;
     eval3_early_q <= eval2_early_q;
 
     // due check and the low halves of both launch times
     eval4_q <= eval3_q;
     eval4_target_q <= eval3_target_q;
-    eval4_due_q <= eval3_rel_q <= LEAD;
+    eval4_due_q <= eval3_rel_q <= LEAD && !eval3_far_q;
     eval4_early_q <= eval3_early_q;
     eval4_guard_q <= guard_rel[31:0];
     eval4_cont_q <= eval3_time_q.continuous_ns[31:0];
@@ -193,5 +214,9 @@ module hg_launch_time
 
   `HG_INVARIANT(a_due_not_clamped, clk_i, rst_ni,
                 !(eval3_valid_q && eval3_rel_q <= LEAD) || guard_rel == eval3_rel_q)
+  // with the shortest cycle allowed a far entry is more than the lead ahead
+  `HG_INVARIANT(
+      a_far_ahead, clk_i, rst_ni,
+      !(eval3_valid_q && eval3_far_q && eval3_time_q.cycle_len_ns >= MIN_CYCLE) || eval3_rel_q > LEAD)
 
 endmodule
