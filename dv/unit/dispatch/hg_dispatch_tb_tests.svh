@@ -4,6 +4,7 @@ int failed = 0;
 // TT frames offered at every cycle start, with a target of that cycle
 int unsigned tt_streams[$];
 int unsigned tt_skip_percent = 10;
+int unsigned tt_max_len = 1400;
 bit tt_late_inject = 0;
 bit tt_run = 0;
 
@@ -15,7 +16,7 @@ task automatic enqueue(int unsigned stream, longint target);
   enq_valid  = 1'b1;
   enq_stream = hg_stream_t'(stream);
   enq_handle = hg_cell_t'(handle);
-  enq_length = hg_len_t'($urandom_range(1400, 60));
+  enq_length = hg_len_t'($urandom_range(tt_max_len, 60));
   enq_target = hg_cycle_num_t'(target);
   slot_m[stream].push_back('{handle: handle, target: target});
   @(negedge clk);
@@ -84,6 +85,8 @@ task automatic reset_all();
   wire_free = 0;
   tt_streams.delete();
   tt_late_inject = 0;
+  tt_skip_percent = 10;
+  tt_max_len = 1400;
   for (int q = 0; q < HG_QUEUES; q++) begin
     lower_q[q].delete();
     refill[q] = 0;
@@ -541,6 +544,182 @@ task automatic test_scrubber();
   report("scrubber", start_errors);
 endtask
 
+// One entry at three quarters of a short cycle, TT frames of at most 100 bytes,
+// and lower classes on every queue up to the largest usable gap
+task automatic short_cycle_table(longint length);
+  cycle_len = length;
+  write_entry(0, 0, length * 3 / 4, 7, 0);
+  set_length(0, 1);
+  tt_streams = '{7};
+  tt_skip_percent = 0;
+  tt_max_len = 100;
+  lower_enable = '1;
+  short_cycle_gap(length);
+endtask
+
+// the cycle less the spacing of a 100-byte TT frame
+task automatic short_cycle_gap(longint length);
+  table_info[0].largest_gap <= hg_cycle_ns_t'(length - 120);
+  gap_limit_m = int'((length - 140) + (length - 140) / 4 - 12);
+  lower_max_len = gap_limit_m;
+endtask
+
+// position invalid for 60 cycles, after a step of the given size or a new
+// cycle length
+task automatic lose_position(longint step, longint length);
+  guard_checks = 0;
+  step_add = step;
+  step_sum += step;
+  // the wire keeps running through the step
+  wire_free += step;
+  foreach (wire_q[i]) begin
+    wire_q[i].start += step;
+    wire_q[i].stop += step;
+  end
+  invalid_left = 60;
+  step_pulse = step != 0;
+  model_reseed = 1;
+  exp_q.delete();
+  if (length != cycle_len) begin
+    cycle_len = length;
+    short_cycle_gap(length);
+  end
+  @(posedge clk);
+  step_pulse = 0;
+  while (invalid_left != 0) begin
+    @(posedge clk);
+    invalid_left--;
+  end
+endtask
+
+// The seek after a start passes over the entries of the activation margin,
+// so with a short cycle the first entry handled lies several cycles ahead.
+// Its guard time must hold still while lower classes run in front of it.
+task automatic test_short_start();
+  int start_errors;
+  int lower_before;
+  int sent_before;
+  longint lengths[$] = '{512, 1200, 5987, 7000, 700};
+  start_errors = errors;
+  foreach (lengths[i]) begin
+    reset_all();
+    sent_before = sent_count;
+    short_cycle_table(lengths[i]);
+    start_schedule(lengths[i] / 4);
+    tt_run = 1;
+    fork
+      tt_traffic();
+    join_none
+    // the seek ends within 2.5 us, and the guard settles on the first entry
+    repeat (1800) @(posedge clk);
+    lower_before = lower_count;
+    while (now_ns() < start_limit_ns - 3 * cycle_len) @(posedge clk);
+    if (lengths[i] < 2000 && lower_count == lower_before) begin
+      error($sformatf("no lower-class frame ahead of the first entry with a %0d ns cycle",
+                      lengths[i]));
+    end
+    run_cycles(int'(12288 / cycle_len) + 8);
+    settle_check();
+    if (sent_count - sent_before < 5) error($sformatf("%0d frames sent", sent_count - sent_before));
+    stop_schedule();
+  end
+  report("short_start", start_errors);
+endtask
+
+// The same cycles around a step, a time set and a cycle length change, each
+// during the seek after a start, which then starts again with the margin,
+// and each while the schedule runs
+task automatic test_short_step();
+  int start_errors;
+  start_errors = errors;
+  reset_all();
+  short_cycle_table(512);
+  start_schedule(128);
+  tt_run = 1;
+  fork
+    tt_traffic();
+  join_none
+
+  // forward step in the start seek
+  repeat (10) @(posedge clk);
+  lose_position(3 * 512 + 40, 512);
+  start_limit_ns = now_ns() + 12288 + 20;
+  repeat (2000) @(posedge clk);
+  guard_checks = 1;
+  run_cycles(30);
+  settle_check();
+
+  // time set back while the schedule runs
+  lose_position(-20 * 512 - 100, 512);
+  repeat (2000) @(posedge clk);
+  guard_checks = 1;
+  run_cycles(10);
+  settle_check();
+
+  // longer cycle while the schedule runs
+  lose_position(0, 1200);
+  repeat (2000) @(posedge clk);
+  guard_checks = 1;
+  run_cycles(10);
+  settle_check();
+  stop_schedule();
+
+  // shorter cycle in the start seek, then a time set back in the new seek
+  tt_run = 1;
+  fork
+    tt_traffic();
+  join_none
+  start_schedule(300);
+  repeat (5) @(posedge clk);
+  lose_position(0, 512);
+  repeat (20) @(posedge clk);
+  lose_position(-7 * 512, 512);
+  start_limit_ns = now_ns() + 12288 + 20;
+  repeat (2000) @(posedge clk);
+  guard_checks = 1;
+  run_cycles(30);
+  settle_check();
+
+  // forward step while the schedule runs
+  lose_position(5 * 512 + 300, 512);
+  repeat (2000) @(posedge clk);
+  guard_checks = 1;
+  run_cycles(10);
+  settle_check();
+  if (sent_count < 30 || lower_count < 100) begin
+    error($sformatf("%0d frames sent, %0d lower", sent_count, lower_count));
+  end
+  stop_schedule();
+  report("short_step", start_errors);
+endtask
+
+// A cycle just under 2^30 ns, started 8 us before its end. The seek passes
+// over entry 0 of the next cycle, and the entry after it stays more than 2^30
+// ns ahead for 7.5 us, while lower classes run in front of it.
+task automatic test_long_start();
+  int start_errors;
+  int lower_before;
+  longint length;
+  start_errors = errors;
+  reset_all();
+  length = (longint'(1) << 30) - 1000;
+  cycle_len = length;
+  write_entry(0, 0, 500, 7, 0);
+  set_length(0, 1);
+  lower_enable = '1;
+  lose_position(length - 10000, length);
+  guard_checks = 1;
+  model_reseed = 0;
+  start_schedule(length - 8000);
+  repeat (1800) @(posedge clk);
+  lower_before = lower_count;
+  while (now_ns() < length - 600) @(posedge clk);
+  if (lower_count == lower_before) error("no lower-class frame ahead of the first entry");
+  repeat (2000) @(posedge clk);
+  stop_schedule();
+  report("long_start", start_errors);
+endtask
+
 initial begin
   rst_n = 1'b0;
   cycle_len = 20000;
@@ -548,6 +727,7 @@ initial begin
   qhead = '0;
   if (ENTRIES >= 1024) begin
     test_full_table();
+    test_short_start();
   end else begin
     test_line_rate();
     test_basic();
@@ -558,6 +738,9 @@ initial begin
     test_commit();
     test_scrubber();
     test_dense_empty();
+    test_short_start();
+    test_short_step();
+    test_long_start();
   end
   $display("%0d passed, %0d failed", passed, failed);
   $finish;
