@@ -155,9 +155,13 @@ the whole ns. When the fractions of synchronized and continuous time differ,
 after a time set or while the rate is corrected, this image can alternate
 between two adjacent values. The dispatcher then keeps the earlier one and
 moves it only when T_next moves by more than 1 ns, so the guard may be up to 1
-ns stricter, and the rounding alone never holds lower classes back. A frame
-that does not fit waits, and no frame of another queue is sent in its place. A
-lower-class sync frame gets the launch time S, which the guard already covers.
+ns stricter, and the rounding alone never holds lower classes back. An entry
+of cluster cycle c + 3 or later, where c is the current cycle, is guarded as
+if it were in cycle c + 2 at its own offset. The seek after a start leaves
+such an entry when the cluster cycle is shorter than the activation margin. A
+frame that does not fit waits, and no frame of another queue is sent in its
+place. A lower-class sync frame gets the launch time S, which the guard
+already covers.
 
 An entry is resolved when its frame is committed to the egress port, and P then
 becomes T + W(len) + G with the TT frame's length, so the TT frame's own wire

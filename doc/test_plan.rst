@@ -1140,7 +1140,14 @@ Unit testbenches and proofs
        jumbo lower-class load, gap drops, a table of one entry, a forward
        step, entries held behind a busy egress port (``late_hold``), a commit
        to the other bank, the scrub sweep and entries 1 us apart that find no
-       frame. The production size runs a full table with entries 1 us apart.
+       frame. Starts with cycles of 512 to 7,000 ns leave the first entry
+       several cycles ahead, and at up to 1,200 ns lower-class frames must be
+       committed while it is still three cycles away (``short_start``). Steps, time sets and
+       cycle length changes at 512 and 1,200 ns fall into the seek after a
+       start and into a running schedule (``short_step``), and a cycle just
+       under 2^30 ns leaves the first entry more than 2^30 ns ahead
+       (``long_start``). The production size runs a full table with entries
+       1 us apart and ``short_start``.
        Every entry's outcome, handle and launch time is checked against the
        model, and no lower-class frame may meet an entry. No lower-class
        frame may be taken while a queue of a higher class holds a frame
