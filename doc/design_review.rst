@@ -898,3 +898,48 @@ and medium for a missed budget or target.
        +174.9 ps and hold +2.2 ps at the slow corner, setup +769.9 ps at the
        fast corner. Neither the whole design nor the queue manager was
        synthesized again.
+   * - R7-27
+     - A start of the schedule with a cluster cycle of 1,200 to 7,000 ns and
+       one TT entry stopped the simulation 60 to 120 ns later on the table
+       walker assertion ``a_next_time_steady``. The seek after a start passes
+       over the entries within the activation margin, so with a short cycle
+       the first entry handled lay three or more cycles ahead. The launch time
+       arithmetic covers one cycle behind to two ahead and gave an entry
+       farther ahead the guard time now plus 2^30 ns, which grew with every
+       evaluation, so the walker moved the held time every few cycles. Each
+       move restarted the settling of the guard limit, and no lower-class
+       frame was committed until the entry came within two cycles. An entry
+       more than 2^30 ns ahead, which a cycle close to the longest of
+       2^30 - 1 ns can give, moved its held time in the same way.
+     - medium
+     - An entry more than two cycles ahead is taken as two cycles ahead at
+       its own offset and is never due. Its guard time lies whole cycles
+       before its entry time and moves only at a cycle start, at least 512 ns
+       apart. A clamped time held fixed while the entry is far ahead was not
+       used, because it is not sound once the guard settles on it. The
+       projection can place a lower-class frame behind three queued frames
+       and 800 ns of backlog, so at a 512 ns cycle a frame committed against
+       the clamp can end more than 2 us after its commit, while the entry can
+       be little more than two cycles (1,024 ns) away when its own time takes
+       over. Entry times more than 2^29 ns ahead are cut to the first
+       multiple of 2^29 ns of continuous time more than 2^29 ns ahead, which
+       holds still for 2^29 ns. The change adds one mux input and a 30-bit subtraction beside
+       the existing adds of the same stage, and the assertion is unchanged.
+       New assertion ``a_far_ahead``. The guard rule is stated under Lower
+       classes and the guard.
+     - Dispatch unit testbench cases ``short_start`` (starts at cycles of 512,
+       700, 1,200, 5,987 and 7,000 ns, in both configurations, and at up to
+       1,200 ns lower-class frames required while the first entry is still
+       three cycles away), ``short_step`` (a step, a time set and a cycle
+       length change at 512 and 1,200 ns, in the seek after a start and
+       while the schedule runs) and ``long_start`` (a cycle of 2^30 - 1,000
+       ns with the first entry more than 2^30 ns ahead for 7.5 us). Each
+       stops on ``a_next_time_steady`` without the fix. Top-level test
+       ``schedule_start_short_cycle`` (eight starts at 1,200 to 7,000 ns with
+       lower-class load, the first entry 2 to 11 cycles ahead) fails on
+       ``a_next_time_steady`` without the fix and passes with it, with every
+       TT frame within -3.75 to +0.25 ns of its entry. Top-level tests
+       ``schedule_start``, ``tt_guard``, ``tt_accuracy``, ``tt_gap_drop``,
+       ``step_guard``, ``tt_late_full_empty``, ``tt_empty_gap`` and
+       ``cycle_timing`` pass. ``make formal-overlap-prove``, ``-bmc``,
+       ``-narrow``, ``-invariants`` and ``-cover`` pass.
