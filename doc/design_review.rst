@@ -942,4 +942,7 @@ and medium for a missed budget or target.
        ``schedule_start``, ``tt_guard``, ``tt_accuracy``, ``tt_gap_drop``,
        ``step_guard``, ``tt_late_full_empty``, ``tt_empty_gap`` and
        ``cycle_timing`` pass. ``make formal-overlap-prove``, ``-bmc``,
-       ``-narrow``, ``-invariants`` and ``-cover`` pass.
+       ``-narrow``, ``-invariants`` and ``-cover`` pass. ``make synth-unit
+       UNIT=hg_egress_lane``: setup +168.8 ps and hold +2.2 ps at the slow
+       corner, setup +805.4 ps at the fast corner, with no launch time path
+       among the worst.
