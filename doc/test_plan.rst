@@ -177,6 +177,20 @@ own checks.
    * - ``ecc_multicast``
      - Single and double-bit errors injected into buffer data of a multicast
        frame, error characters on every copy, logs, counters and free cells.
+   * - ``ecc_link_b_multicast``
+     - A single-bit error injected into the next write of cell link copy B,
+       then six multicast frames of 200 to 1,000 bytes from port 0 to ports
+       1 to 3 and the host. Every egress port is idle, so the copies start
+       together and their walks read the failing link within a few cycles.
+       About 560 KB of unicast frames on every port follow, enough to pass
+       every cell through the free lists. The corrected link is written back
+       to both copies before the read that found it is answered, so the log
+       of copy B must count exactly one corrected error, with ``ECC_FIRST``
+       and ``ECC_LAST`` the same valid corrected entry of a cell. The other
+       three logs must be empty, ``IRQ_STATUS`` must read ``ECC_CORR`` of
+       copy B and ``INJECT_DONE`` alone, and every copy must leave whole. The
+       round is repeated with copy A, and with copy B and frames to all eight
+       MAC ports and the host. Every counter against the model.
    * - ``queue_ecc``
      - A single-bit error in a queue link, then double-bit errors in the
        queue of one port fed by four, repeated until the cells discarded from

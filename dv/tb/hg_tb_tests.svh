@@ -2359,6 +2359,10 @@ class hg_test_runner;
         hg_status_tests status = new(tests);
         status.run_table_status_cycles();
       end
+      "ecc_link_b_multicast": begin
+        hg_link_tests links = new(tests);
+        links.run(name);
+      end
       default: tb_error($sformatf("unknown test %s", name));
     endcase
     report(name, tests);
