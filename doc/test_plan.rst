@@ -500,6 +500,24 @@ own checks.
        by the stream's entry in the next cycle. Every frame and counter
        against the model. The 9,216-byte frames of ports 0 and 1 can pass
        their shared threshold.
+   * - ``schedule_start_short_cycle``
+     - Two starts of the schedule in each of the cluster cycles of 1,200,
+       2,500, 5,987 and 7,000 ns, with one TT stream of at most 128 bytes
+       from port 5 and one entry at 200 ns on port 3, which serves the
+       previous cycle. Two ports send BE frames of up to 1,000 bytes into
+       port 3 at about 15% of line rate each, so no frame is dropped for its
+       gap. Each start is placed so that the first entry past the activation
+       margin lies a quarter or three quarters of a cycle after the margin's
+       end, several cycles ahead of the start's own cycle. A frame arrives
+       in the window of every cycle from two cycles before that entry's, for
+       30 us and at least six entries. The entries within the margin must be
+       passed over, the first handled entry must discard the oldest frame as
+       ``TT_LATE`` and send the next, and every TT frame must start within
+       6.4 ns of its entry time without ``LATE_LAUNCH``. The run must end
+       without an assertion, with the guard of every entry and every frame
+       and counter checked against the model. The shortest allowed cycle,
+       512 ns, leaves no offset outside the interval of any stream, so a
+       table with one entry must be refused there as ``INTERVAL``.
    * - ``step_guard``
      - A running schedule in a 50 us cycle with two ports sending 9,216-byte
        BE frames into port 2, whose table has two pairs of entries 5 us

@@ -31,6 +31,7 @@ package hg_tb_pkg;
   typedef class hg_queue_tests;
   typedef class hg_status_tests;
   typedef class hg_link_tests;
+  typedef class hg_short_cycle_tests;
   `include "hg_tb_tests.svh"
   `include "hg_tb_underrun.svh"
   `include "hg_tb_mgmt_cases.svh"
@@ -55,4 +56,5 @@ package hg_tb_pkg;
   `include "hg_tb_queue_tests.svh"
   `include "hg_tb_status_tests.svh"
   `include "hg_tb_link_tests.svh"
+  `include "hg_tb_short_cycle_tests.svh"
 endpackage

@@ -2363,6 +2363,10 @@ class hg_test_runner;
         hg_link_tests links = new(tests);
         links.run(name);
       end
+      "schedule_start_short_cycle": begin
+        hg_short_cycle_tests short_cycles = new(tests);
+        short_cycles.run(name);
+      end
       default: tb_error($sformatf("unknown test %s", name));
     endcase
     report(name, tests);
