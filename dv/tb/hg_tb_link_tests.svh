@@ -84,8 +84,8 @@ class hg_link_tests;
         if (outcome.frame != frames[j]) continue;
         checks++;
         if (outcome.delivered != round.mask || outcome.aborted != 0)
-          tb_error($sformatf("%s: frame %0d of %0d bytes delivered on 0x%03x, ended early on 0x%03x",
-                             what, j, frames[j].data.size(), outcome.delivered, outcome.aborted));
+          tb_error($sformatf("%s: frame %0d of %0d bytes delivered on 0x%03x, cut on 0x%03x", what,
+                             j, frames[j].data.size(), outcome.delivered, outcome.aborted));
       end
     end
 
@@ -155,7 +155,12 @@ class hg_link_tests;
 
     tests.finish_and_check('{100, 101, 102, 103, 104, 105, 106, 107, 108, 700, 701});
     tests.check_link_errors();
-    tests.results = $sformatf("%s; %0d multicast frames and %0d KB of unicast frames after them per round, %0d checks",
-                              figures, LinkMulticastFrames, cycled_total / 1000 / $size(rounds), checks);
+    tests.results = $sformatf(
+        "%s; %0d multicast frames and %0d KB of unicast frames after them per round, %0d checks",
+        figures,
+        LinkMulticastFrames,
+        cycled_total / 1000 / $size(rounds),
+        checks
+    );
   endtask
 endclass

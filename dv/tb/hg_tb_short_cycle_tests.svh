@@ -50,7 +50,8 @@ class hg_short_cycle_tests;
   task feed_lower(int port, int stream);
     while (lower_on) begin
       if (env.drivers[port].pending.size() == 0) begin
-        hg_frame frame = env.make_frame(stream_mac(stream), port, $urandom_range(ShortLowerMax, 60));
+        int length = $urandom_range(ShortLowerMax, 60);
+        hg_frame frame = env.make_frame(stream_mac(stream), port, length);
         frame.not_before = $realtime + real'($urandom_range(2 * int'(ShortLowerGapNs))) * 1000.0;
         env.drivers[port].send(frame);
         lower_sent++;
@@ -70,7 +71,8 @@ class hg_short_cycle_tests;
     sched.add_tt_stream(0, ShortStream, 9'(1 << ShortPort), ShortMaxLen, open, close,
                         dispatch.tt_mac(ShortStream));
     tt.tables[0][ShortPort].delete();
-    tt.tables[0][ShortPort].push_back('{offset: ShortOffset, stream: ShortStream, next_cycle: 1'b0});
+    tt.tables[0][ShortPort].push_back('{offset: ShortOffset, stream: ShortStream,
+                                        next_cycle: 1'b0});
     sched.load_tables(0);
     api.validate_expect(0, 1'b0, 0, $sformatf("one entry in a %0d ns cycle", length));
   endtask
@@ -106,7 +108,7 @@ class hg_short_cycle_tests;
     sched.start(0, start_ns);
     starts++;
     if (tt.cursor_cycle[ShortPort] != first || tt.cursor_index[ShortPort] != 0)
-      tb_error($sformatf("start at %.0f ns: the model seeks to cycle %0d entry %0d, planned cycle %0d",
+      tb_error($sformatf("start at %.0f ns: the model seeks to cycle %0d entry %0d, planned %0d",
                          start_ns, tt.cursor_cycle[ShortPort], tt.cursor_index[ShortPort], first));
     ahead = int'(first - tt.cycle_of(start_ns));
     if (ahead < ahead_min) ahead_min = ahead;
@@ -170,7 +172,8 @@ class hg_short_cycle_tests;
     foreach (tt.empty[port]) tt_empty += int'(tt.empty[port].frames);
     tests.stream_figures('{103, ShortLowerStream}, lower_offered, lower_forwarded, lower_refused,
                          lower_copies);
-    tests.check_captured(lower_copies + int'(tt.launched.sum()), "lower-class copies and TT frames");
+    tests.check_captured(lower_copies + int'(tt.launched.sum()),
+                         "lower-class copies and TT frames");
     tests.results = $sformatf(
         {
           "cycles %s, %0d starts, first entry handled %0d to %0d cycles after the start's cycle ",
@@ -192,7 +195,7 @@ class hg_short_cycle_tests;
         lower_forwarded
     );
     if (tt_late != starts)
-      tb_error($sformatf("%0d frames discarded as late after %0d starts, expected one each", tt_late,
-                         starts));
+      tb_error($sformatf("%0d frames discarded as late after %0d starts, expected one each",
+                         tt_late, starts));
   endtask
 endclass
