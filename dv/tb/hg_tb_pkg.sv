@@ -30,6 +30,8 @@ package hg_tb_pkg;
   typedef class hg_rule_tests;
   typedef class hg_queue_tests;
   typedef class hg_status_tests;
+  typedef class hg_link_tests;
+  typedef class hg_short_cycle_tests;
   `include "hg_tb_tests.svh"
   `include "hg_tb_underrun.svh"
   `include "hg_tb_mgmt_cases.svh"
@@ -53,4 +55,6 @@ package hg_tb_pkg;
   `include "hg_tb_rule_tests.svh"
   `include "hg_tb_queue_tests.svh"
   `include "hg_tb_status_tests.svh"
+  `include "hg_tb_link_tests.svh"
+  `include "hg_tb_short_cycle_tests.svh"
 endpackage
