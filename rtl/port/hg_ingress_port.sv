@@ -99,6 +99,7 @@ module hg_ingress_port
       .rst_ni           (rst_ni),
       .init_done_i      (init_done_i),
       .obs_valid_i      (rx_obs_i.valid),
+      .cycle_valid_i    (timebus_i.cycle_valid),
       .default_vid_i    (default_vid_i),
       .in_valid_i       (in_valid_i),
       .in_ready_o       (in_ready_o),

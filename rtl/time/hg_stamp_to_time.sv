@@ -12,7 +12,7 @@ module hg_stamp_to_time
     input logic        valid_i,
     input hg_stamp_t   stamp_i,
     input hg_obs_t     obs_i,
-    // cycle_valid and synced are the consumer's business
+    // synced is the consumer's business
     /* verilator lint_off UNUSEDSIGNAL */
     input hg_timebus_t timebus_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -200,6 +200,7 @@ module hg_stamp_to_time
   assign arrival_o = arrival_q;
 
   `HG_ASSERT(a_obs_valid, clk_i, rst_ni, valid_i && !USE_NOW |-> obs_i.valid)
+  `HG_ASSERT(a_cycle_fields_valid, clk_i, rst_ni, valid_i |-> timebus_i.cycle_valid)
   // one borrowed cycle must be enough, so the arrival is less than a cluster
   // cycle older than the start of the current one
   `HG_ASSERT(
