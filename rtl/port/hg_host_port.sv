@@ -1,5 +1,6 @@
 module hg_host_port
   import hg_pkg::*;
+  import hg_ingress_pkg::*;
 (
     input logic clk_i,
     // disable iff in the assertions samples the reset as a plain signal
@@ -7,6 +8,10 @@ module hg_host_port
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     input logic init_done_i,
+    // only the low words of both times and stepped
+    /* verilator lint_off UNUSEDSIGNAL */
+    input hg_timebus_t timebus_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     input  logic        s_tvalid_i,
     output logic        s_tready_o,
@@ -18,9 +23,10 @@ module hg_host_port
     input  logic [15:0] s_tuser_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    output logic        in_valid_o,
-    input  logic        in_ready_i,
-    output hg_rx_word_t in_word_o,
+    output logic           in_valid_o,
+    input  logic           in_ready_i,
+    output hg_rx_word_t    in_word_o,
+    output hg_host_stamp_t in_stamp_o,
 
     output logic        m_tvalid_o,
     input  logic        m_tready_i,
@@ -189,6 +195,42 @@ module hg_host_port
   assign in_valid_o = word_valid_q;
   assign in_word_o  = word_q;
 
+  // Time of the first beat. The time bus shows the time of an edge in the
+  // cycle after it, so the stamp is taken one cycle after the start word is
+  // loaded, and the word is marked current while the bus still shows it.
+  logic        stamp_current_q;
+  logic        stamp_stepped_q;
+  logic [31:0] stamp_ns_q;
+  logic [31:0] stamp_continuous_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stamp_current_q <= 1'b0;
+      stamp_stepped_q <= 1'b0;
+    end else begin
+      stamp_current_q <= emit && emit_word.sof;
+      if (stamp_current_q) begin
+        stamp_stepped_q <= 1'b0;
+      end else if (timebus_i.stepped) begin
+        stamp_stepped_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stamp_current_q) begin
+      stamp_ns_q         <= timebus_i.now.ns[31:0];
+      stamp_continuous_q <= timebus_i.continuous_ns[31:0];
+    end
+  end
+
+  assign in_stamp_o = '{
+          ns: stamp_ns_q,
+          continuous_ns: stamp_continuous_q,
+          current: stamp_current_q,
+          stepped: stamp_stepped_q
+      };
+
   // output side
   logic        out_valid_q;
   logic [63:0] out_data_q;
@@ -247,5 +289,13 @@ module hg_host_port
                                         ({m_tdata_o, m_tkeep_o, m_tlast_o, m_tuser_o}))
   `HG_ASSERT(a_out_stable, clk_i, rst_ni, out_valid_i && !out_ready_o |=> out_valid_i)
   `HG_INVARIANT(a_no_ready_before_init, clk_i, rst_ni, init_done_i || !s_tready_o)
+  `HG_ASSERT_NEXT(a_stamp_at_handshake, clk_i, rst_ni, beat && !in_frame_q && !drop_q,
+                  stamp_current_q && in_valid_o && in_word_o.sof)
+  `HG_ASSERT_NEXT(a_stamp_is_handshake_time, clk_i, rst_ni, stamp_current_q, stamp_ns_q == $past
+                  (timebus_i.now.ns[31:0]) && stamp_continuous_q == $past
+                  (timebus_i.continuous_ns[31:0]))
+  `HG_ASSERT_NEXT(a_stamp_kept, clk_i, rst_ni, in_valid_o && in_word_o.sof && !in_ready_i,
+                  !stamp_current_q && ($past(stamp_current_q)
+                  || {stamp_ns_q, stamp_continuous_q} == $past({stamp_ns_q, stamp_continuous_q})))
 
 endmodule

@@ -17,8 +17,9 @@ module hg_ingress_lookup
     input hg_obs_t     rx_obs_i,
     input hg_epoch_t   epoch_i,
 
-    input logic      start_i,
-    input hg_stamp_t stamp_i,
+    input logic           start_i,
+    input hg_stamp_t      stamp_i,
+    input hg_host_stamp_t host_stamp_i,
 
     input  logic                request_i,
     input  hg_ingress_request_t request_data_i,
@@ -51,16 +52,20 @@ module hg_ingress_lookup
   hg_arrival_t arrival;
 
   hg_stamp_to_time #(
-      .USE_NOW(IS_HOST)
+      .IS_HOST(IS_HOST)
   ) u_stamp (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .valid_i  (start_i),
-      .stamp_i  (stamp_i),
-      .obs_i    (rx_obs_i),
-      .timebus_i(timebus_i),
-      .valid_o  (arrival_valid),
-      .arrival_o(arrival)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .valid_i             (start_i),
+      .stamp_i             (stamp_i),
+      .obs_i               (rx_obs_i),
+      .timebus_i           (timebus_i),
+      .host_current_i      (host_stamp_i.current),
+      .host_stepped_i      (host_stamp_i.stepped),
+      .host_ns_i           (host_stamp_i.ns),
+      .host_continuous_ns_i(host_stamp_i.continuous_ns),
+      .valid_o             (arrival_valid),
+      .arrival_o           (arrival)
   );
 
   // bank of the arrival cycle

@@ -19,4 +19,14 @@ package hg_ingress_pkg;
     hg_vid_t                      default_vid;
   } hg_ingress_request_t;
 
+  // Time of a host frame's first beat, low words only. In the first cycle the
+  // start word is offered the time bus still shows that time (current), and
+  // stepped marks a step of synchronized time since it was taken.
+  typedef struct packed {
+    logic [31:0] ns;
+    logic [31:0] continuous_ns;
+    logic        current;
+    logic        stepped;
+  } hg_host_stamp_t;
+
 endpackage

@@ -18,10 +18,11 @@ module hg_ingress_port
     input hg_vid_t     default_vid_i,
     input hg_epoch_t   epoch_i,
 
-    input  logic        in_valid_i,
-    output logic        in_ready_o,
-    input  hg_rx_word_t in_word_i,
-    input  logic        in_active_i,
+    input  logic           in_valid_i,
+    output logic           in_ready_o,
+    input  hg_rx_word_t    in_word_i,
+    input  hg_host_stamp_t host_stamp_i,
+    input  logic           in_active_i,
 
     output logic           lookup_valid_o,
     input  logic           lookup_ready_i,
@@ -141,6 +142,7 @@ module hg_ingress_port
       .epoch_i        (epoch_i),
       .start_i        (start),
       .stamp_i        (in_word_i.stamp),
+      .host_stamp_i   (host_stamp_i),
       .request_i      (request),
       .request_data_i (request_data),
       .request_room_o (request_room),

@@ -1,7 +1,7 @@
 module hg_stamp_to_time
   import hg_pkg::*;
 #(
-    parameter bit USE_NOW = 1'b0
+    parameter bit IS_HOST = 1'b0
 ) (
     input logic clk_i,
     // disable iff in the assertions samples the reset as a plain signal
@@ -16,6 +16,12 @@ module hg_stamp_to_time
     /* verilator lint_off UNUSEDSIGNAL */
     input hg_timebus_t timebus_i,
     /* verilator lint_on UNUSEDSIGNAL */
+
+    // time of a host frame's first beat
+    input logic        host_current_i,
+    input logic        host_stepped_i,
+    input logic [31:0] host_ns_i,
+    input logic [31:0] host_continuous_ns_i,
 
     output logic        valid_o,
     output hg_arrival_t arrival_o
@@ -54,26 +60,52 @@ module hg_stamp_to_time
   // snapshot
   half_t                       half_q;
   word_t                       age_q;
-  hg_ns_t                      now_q            [LATENCY-1];
-  hg_ns_t                      continuous_q     [LATENCY-1];
-  hg_cycle_num_t               cycle_num_q      [LATENCY-1];
-  hg_cycle_ns_t                cycle_ns_q       [LATENCY-1];
-  hg_cycle_ns_t                cycle_len_q      [LATENCY-1];
-  word_t                       age_pipe_q       [        6];
+  word_t                       continuous_age_q;
+  hg_ns_t                      now_q                [LATENCY-1];
+  hg_ns_t                      continuous_q         [LATENCY-1];
+  hg_cycle_num_t               cycle_num_q          [LATENCY-1];
+  hg_cycle_ns_t                cycle_ns_q           [LATENCY-1];
+  hg_cycle_ns_t                cycle_len_q          [LATENCY-1];
+  word_t                       age_pipe_q           [        6];
+  word_t                       continuous_age_pipe_q[        5];
 
   // count difference in half cycles of 3.2 ns
   hg_count_t                   count_difference;
 
   assign count_difference = stamp_i.count - obs_i.count;
 
+  // A host frame's age runs from its stamp. After a step since the stamp the
+  // age is taken in continuous time, which moves the arrival into the new
+  // timeline as a link stamp would be. The result can then be 1 ns off,
+  // because the two times can differ in their fraction of a ns.
+  logic  host_stepped;
+  word_t host_age;
+  word_t host_continuous_age;
+
+  assign host_stepped = !host_current_i && (host_stepped_i || timebus_i.stepped);
+  assign host_continuous_age = host_current_i ? '0
+                               : timebus_i.continuous_ns[WORD_W-1:0] - host_continuous_ns_i;
+
+  always_comb begin
+    host_age = timebus_i.now.ns[WORD_W-1:0] - host_ns_i;
+    if (host_current_i) begin
+      host_age = '0;
+    end
+    if (host_stepped) begin
+      host_age = host_continuous_age;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
-      if (USE_NOW) begin
-        half_q <= '0;
-        age_q  <= '0;
+      if (IS_HOST) begin
+        half_q           <= '0;
+        age_q            <= host_age;
+        continuous_age_q <= host_continuous_age;
       end else begin
-        half_q <= half_t'({count_difference, stamp_i.lane});
-        age_q  <= timebus_i.now.ns[WORD_W-1:0] - obs_i.ns[WORD_W-1:0];
+        half_q           <= half_t'({count_difference, stamp_i.lane});
+        age_q            <= timebus_i.now.ns[WORD_W-1:0] - obs_i.ns[WORD_W-1:0];
+        continuous_age_q <= '0;
       end
       now_q[0]        <= timebus_i.now.ns;
       continuous_q[0] <= timebus_i.continuous_ns;
@@ -117,22 +149,27 @@ module hg_stamp_to_time
 
   assign low_sum = {1'b0, times_4369_q[FRAC_BITS-1:0]} + {1'b0, BIAS_LOW};
   word_t back_q;
+  word_t continuous_back_q;
+  word_t continuous_back;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[0]) begin
-      triple_q       <= (triple_t'(half_q) <<< 1) + triple_t'(half_q);
-      half_pipe_q[0] <= half_q;
-      age_pipe_q[0]  <= age_q;
+      triple_q                 <= (triple_t'(half_q) <<< 1) + triple_t'(half_q);
+      half_pipe_q[0]           <= half_q;
+      age_pipe_q[0]            <= age_q;
+      continuous_age_pipe_q[0] <= continuous_age_q;
     end
     if (valid_q[1]) begin
-      times_17_q     <= (product_t'(triple_q) <<< 4) + product_t'(triple_q);
-      half_pipe_q[1] <= half_pipe_q[0];
-      age_pipe_q[1]  <= age_pipe_q[0];
+      times_17_q               <= (product_t'(triple_q) <<< 4) + product_t'(triple_q);
+      half_pipe_q[1]           <= half_pipe_q[0];
+      age_pipe_q[1]            <= age_pipe_q[0];
+      continuous_age_pipe_q[1] <= continuous_age_pipe_q[0];
     end
     if (valid_q[2]) begin
-      times_4369_q   <= (times_17_q <<< 8) + times_17_q;
-      half_pipe_q[2] <= half_pipe_q[1];
-      age_pipe_q[2]  <= age_pipe_q[1];
+      times_4369_q             <= (times_17_q <<< 8) + times_17_q;
+      half_pipe_q[2]           <= half_pipe_q[1];
+      age_pipe_q[2]            <= age_pipe_q[1];
+      continuous_age_pipe_q[2] <= continuous_age_pipe_q[1];
     end
     if (valid_q[3]) begin
       // times 0x11111 is times 0x1111 plus the triple shifted by 16, which
@@ -141,15 +178,25 @@ module hg_stamp_to_time
       partial_q     <= offset_t'(times_4369_q >>> FRAC_BITS)
                        + (offset_t'(half_pipe_q[2]) <<< 1) + offset_t'(half_pipe_q[2]);
       age_pipe_q[3] <= age_pipe_q[2];
+      continuous_age_pipe_q[3] <= continuous_age_pipe_q[2];
     end
     if (valid_q[4]) begin
-      offset_q      <= partial_q + BIAS_HIGH + offset_t'(low_carry_q);
-      age_pipe_q[4] <= age_pipe_q[3];
+      offset_q                 <= partial_q + BIAS_HIGH + offset_t'(low_carry_q);
+      age_pipe_q[4]            <= age_pipe_q[3];
+      continuous_age_pipe_q[4] <= continuous_age_pipe_q[3];
     end
     if (valid_q[5]) begin
-      back_q <= (USE_NOW || back_d[WORD_W]) ? '0 : word_t'(back_d[WORD_W-1:0]);
+      if (IS_HOST) begin
+        back_q            <= age_pipe_q[4];
+        continuous_back_q <= continuous_age_pipe_q[4];
+      end else begin
+        back_q            <= back_d[WORD_W] ? '0 : word_t'(back_d[WORD_W-1:0]);
+        continuous_back_q <= '0;
+      end
     end
   end
+
+  assign continuous_back = IS_HOST ? continuous_back_q : back_q;
 
   // How far the arrival lies behind now. A stamp is never later than the
   // cycle that converts it, so a negative result (rounding on a very fresh
@@ -166,7 +213,8 @@ module hg_stamp_to_time
   always_ff @(posedge clk_i) begin
     if (valid_q[6]) begin
       {now_borrow_q, now_low_q} <= {1'b0, now_q[6][WORD_W-1:0]} - {1'b0, back_q};
-      {continuous_borrow_q, continuous_low_q} <= {1'b0, continuous_q[6][WORD_W-1:0]} - {1'b0, back_q};
+      {continuous_borrow_q, continuous_low_q} <= {1'b0, continuous_q[6][WORD_W-1:0]}
+                                                 - {1'b0, continuous_back};
       cycle_difference_q <= back_t'(cycle_ns_q[6]) - back_t'(back_q);
     end
   end
@@ -199,7 +247,7 @@ module hg_stamp_to_time
   assign valid_o   = valid_q[LATENCY-1];
   assign arrival_o = arrival_q;
 
-  `HG_ASSERT(a_obs_valid, clk_i, rst_ni, valid_i && !USE_NOW |-> obs_i.valid)
+  `HG_ASSERT(a_obs_valid, clk_i, rst_ni, valid_i && !IS_HOST |-> obs_i.valid)
   `HG_ASSERT(a_cycle_fields_valid, clk_i, rst_ni, valid_i |-> timebus_i.cycle_valid)
   // one borrowed cycle must be enough, so the arrival is less than a cluster
   // cycle older than the start of the current one

@@ -142,6 +142,8 @@ module hg_top
   logic [HG_PORTS-1:0]           in_ready;
   hg_rx_word_t [HG_PORTS-1:0]    in_word;
   logic [HG_PORTS-1:0]           in_active;
+  hg_ingress_pkg::hg_host_stamp_t host_stamp;
+  hg_timebus_t                   timebus;
 
   logic [HG_PORTS-1:0]           tx_valid;
   logic [HG_PORTS-1:0]           tx_ready;
@@ -208,6 +210,7 @@ module hg_top
     .clk_i       (clk_core_i),
     .rst_ni      (rst_core_n),
     .init_done_i (core_ready),
+    .timebus_i   (timebus),
     .s_tvalid_i  (host_in_tvalid_i),
     .s_tready_o  (host_in_tready_o),
     .s_tdata_i   (host_in_tdata_i),
@@ -217,6 +220,7 @@ module hg_top
     .in_valid_o  (in_valid[HG_HOST_PORT]),
     .in_ready_i  (in_ready[HG_HOST_PORT]),
     .in_word_o   (in_word[HG_HOST_PORT]),
+    .in_stamp_o  (host_stamp),
     .m_tvalid_o  (host_out_tvalid_o),
     .m_tready_i  (host_out_tready_i),
     .m_tdata_o   (host_out_tdata_o),
@@ -237,7 +241,6 @@ module hg_top
   assign tx_sync_late[HG_HOST_PORT] = 1'b0;
 
   // time base
-  hg_timebus_t                 timebus;
   hg_obs_t [HG_MAC_PORTS-1:0]  rx_obs;
   hg_obs_t                     tx_obs;
   logic                        time_set_valid;
@@ -308,6 +311,7 @@ module hg_top
         .in_valid_i         (in_valid[port]),
         .in_ready_o         (in_ready[port]),
         .in_word_i          (in_word[port]),
+        .host_stamp_i       (port == HG_HOST_PORT ? host_stamp : '0),
         .in_active_i        (in_active[port]),
         .lookup_valid_o     (lookup_valid[port]),
         .lookup_ready_i     (lookup_ready[port]),
