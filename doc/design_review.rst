@@ -898,3 +898,59 @@ and medium for a missed budget or target.
        +174.9 ps and hold +2.2 ps at the slow corner, setup +769.9 ps at the
        fast corner. Neither the whole design nor the queue manager was
        synthesized again.
+   * - R7-23
+     - A host frame took the time at which the ingress port accepted its
+       start word, not the time of the edge that sampled its first beat. The
+       host port loads the first beat into its output register whenever that
+       register is free, and the ingress port holds a start word back while
+       the frame before it is being closed, while both sync slots are full
+       and while its frame queue is full, so every cycle of such a hold made
+       the arrival one core cycle later. Sync frames sent back to back from
+       the host left with a ``correction`` field showing an arrival up to
+       15.4 ns (9 core cycles) late, ``ARRIVAL`` of port 8 read one core cycle
+       late after back-to-back ordinary frames, and a host frame near a
+       cluster cycle boundary could take the wrong epoch.
+     - high
+     - The host port takes the low 32 bits of synchronized and continuous
+       time from the time bus in the cycle after the handshake of a first
+       beat, which is when the bus shows the time of that edge, and passes
+       them to the ingress port with the start word. The conversion counts
+       the frame's age from this stamp, so a start word that is held keeps
+       its arrival time, and the host input still takes one beat per core
+       cycle. When a step falls between the first beat and the conversion,
+       the age is taken in continuous time instead, which places the arrival
+       in the new timeline as for a receive stamp and can leave it 1 ns off.
+     - Assertions ``a_stamp_at_handshake``, ``a_stamp_is_handshake_time``
+       and ``a_stamp_kept`` in the host port. Top-level test
+       ``host_arrival_stamps``, in which the worst arrival error of host sync
+       frames sent back to back is -0.96 ns (15.04 ns without the fix) and
+       that of ``ARRIVAL`` of port 8 after ordinary frames -0.91 ns (8.17 ns
+       without it). ``policing_edges`` and ``policing_wrap_short_cut``, which
+       check the exact host arrival, ``host_min_size``, ``host_tkeep``,
+       ``sync_residence`` and ``line_rate_64`` pass.
+   * - R7-24
+     - After a time set the time base works out the cycle position again for
+       up to 80 core cycles, and the stamp conversion took the cycle number,
+       the ns within the cycle and the cycle length from the time bus whether
+       ``cycle_valid`` was set or not. With the time set to 1,010 ns into a
+       10,000 ns cycle, TT frames that started 6 to 86 ns later were judged
+       at cycle 0 and 31 to 111 ns, where their true position was cycle 64 at
+       about 1,100 ns, and 5 of 16 were dropped as ``TT_WINDOW`` against a
+       window of 1,000 to 2,000 ns. The admission cycle stored with the frame
+       and the epoch bank come from the same fields, and they are just as
+       invalid after a step and after a change of ``CYCLE_LEN``.
+     - high
+     - Every ingress port, the host's included, holds a start word back
+       while ``cycle_valid`` is clear, so the conversion, the TT window
+       check, the admission cycle and the bank only see a valid position.
+       The hold lasts at most 80 core cycles, about 22 receive words of the
+       64 that a receive FIFO holds, and the host input is held back through
+       ``tready``.
+     - Assertion ``a_cycle_fields_valid`` in the stamp conversion. Top-level
+       test ``tt_admission_after_set``, in which 263 frames after 18 time
+       sets, a step and a cycle length change are sent by the entries of
+       their admission cycle and 48 are counted as ``TT_WINDOW`` (148 sent
+       without the fix). ``tt_window_edges``, ``tt_window_wrap``,
+       ``step_guard``, ``cycle_timing``, ``timestamps`` and
+       ``arrival_rx_reset`` pass. ``make synth-unit UNIT=hg_ingress_port``:
+       setup +285.2 ps and hold +2.2 ps at the slow corner after buffering.

@@ -198,15 +198,15 @@ path between two units (see Sign-off).
 The design is not signed off for release 1.0. The whole design fails setup
 at the slow corner by 147.7 ps on a path between two units, the layouts of
 `hg_policer`, `hg_classifier` and `hg_mgmt` fail after two attempts each,
-`hg_buffer_manager` has had one layout attempt, and four passing layouts ran
+`hg_buffer_manager` has had one layout attempt, and five passing layouts ran
 on older sources.
 
 | Step | Result | Make target |
 |---|---|---|
 | Whole design synthesized and timed at full size | fails: 1,219,176 cells, 2,571 register files, 842,827 um2, setup -147.7 ps at the slow corner (total -123.9 ns) from the round robin turn of a port's lower-class selection through its queue pop into the link RAM of that port's queue; hold -25.5 ps at the fast corner only at output ports driven straight from a flop, with ideal clocks. The queue pop now leaves the lower-class selection from a register, which breaks the worst path. Six more path families inside single units fail in the whole design (Known issues), and it has not been synthesized again. | `make synth` |
 | Units synthesized alone at full size | all twelve meet setup at the slow corner, the least slack +42.8 ps (`hg_sync`); hold fails only at the output port flops of `hg_mac` (-25.5 ps) | `make synth-unit UNIT=...` |
-| Layout on the current sources | `hg_scrubber`, `hg_host_port`, `hg_mac`, `hg_time_base` and `hg_reconfig` pass: every net routed, 0 router DRC violations, no negative setup or hold slack at either corner | `make pnr-unit UNIT=...` |
-| Layout on older sources | `hg_ingress_port`, `hg_sync`, `hg_egress_lane` (1,024 dispatch entries) and `hg_queue_manager` (512 cells, 64 streams, two ports) passed, and each must be laid out again | `make pnr-unit UNIT=...` |
+| Layout on the current sources | `hg_scrubber`, `hg_mac`, `hg_time_base` and `hg_reconfig` pass: every net routed, 0 router DRC violations, no negative setup or hold slack at either corner | `make pnr-unit UNIT=...` |
+| Layout on older sources | `hg_host_port`, `hg_ingress_port`, `hg_sync`, `hg_egress_lane` (1,024 dispatch entries) and `hg_queue_manager` (512 cells, 64 streams, two ports) passed, and each must be laid out again | `make pnr-unit UNIT=...` |
 | Layout of `hg_policer`, `hg_classifier` and `hg_mgmt` (64 streams) | fail after two attempts each: the detailed routing of `hg_policer` and `hg_mgmt` did not fit in the machine's 23 GB, and the placement of `hg_classifier` left cells unplaced among its 232 register files | `make pnr-unit UNIT=...` |
 | Layout of `hg_buffer_manager` at 512 cells | one attempt, stopped in global routing; its failing path after clock tree synthesis has since been registered | `make pnr-unit UNIT=hg_buffer_manager` |
 | Reduced netlist started from X in Icarus leaves reset with every control output known | passes, `READY` at core cycle 542, on the netlist of the sources before the registered queue pop | `make gl-reset` |
@@ -224,7 +224,7 @@ targets has two ports, 512 cells, 16 streams, 8 buckets and 16 entries
 | Item | Reason |
 |---|---|
 | `make synth` on the whole design | Not closed after three attempts. The last, on the sources before the changes R7-15 to R7-22 of the design review, synthesized the whole design to 1,219,176 cells and 2,571 register files (842,827 um2) in 1 h 49 min and failed setup at the slow corner by 147.7 ps (total -123.9 ns). Its worst paths run from the round robin turn of a port's lower-class selection through the deficit compare, the commit and the queue pop into the link RAM write enable of that port's queue, from `hg_egress_lane` into `hg_queue_manager` without a register, so the port budgets of each unit alone hide them. A timing query on the same netlist after the same buffering finds, among its 2,000 worst endpoints, these path families: the queue pop from a port's lower-class selection into the link RAM of its queue (-147.7 ps, 916 endpoints), the read-modify-write of the RC policer's state RAM (-140.4 ps, 68), the ingress lookup (-98.9 ps, 5), the decoded queue select of a queue port into its pending and held-cell counts (-69.6 ps, 227), the collection number of the sync unit into its collector (-56.7 ps, 477), the read-modify-write of the TT slot RAM (-48.0 ps, 305) and the return split of buffer admission (-42.6 ps, 2). Only the first crosses between units. The others meet setup in their units synthesized alone, so the estimate for the whole design is the stricter one. The queue pop now leaves the lower-class selection from a register, so that path now ends at a flop in each unit. The other families have no fix yet, and the whole design has not been synthesized again. Hold fails by 25.5 ps at the fast corner only at output ports driven straight from a flop, with ideal clocks. |
-| `make pnr` | Not passed. `hg_scrubber`, `hg_host_port`, `hg_mac`, `hg_time_base` and `hg_reconfig` pass on the current sources, `hg_mac` with a hold repair margin (+5.7 ps of hold at the fast corner). `hg_ingress_port`, `hg_sync`, `hg_egress_lane` and `hg_queue_manager` (at its reduced size) passed on older sources and must be laid out again. `hg_policer`, `hg_classifier` and `hg_mgmt` (at its reduced size) fail after two attempts each (rows in the layout table of `syn/README.md`): the detailed routing of `hg_policer` and `hg_mgmt` grew past the machine's 23 GB in its first pass, and the placement of `hg_classifier` left cells unplaced among its 232 register files. The layout of `hg_buffer_manager` at its reduced size has had one attempt, stopped in global routing, which failed setup by 252.3 ps after clock tree synthesis at the share lookup of buffer admission, since registered. A detailed routing holds 6 to 21 GB on this machine, so only one runs at a time, and `hg_egress_lane` at production size (18.9 GB) needs the machine to itself. |
+| `make pnr` | Not passed. `hg_scrubber`, `hg_mac`, `hg_time_base` and `hg_reconfig` pass on the current sources, `hg_mac` with a hold repair margin (+5.7 ps of hold at the fast corner). `hg_host_port`, `hg_ingress_port`, `hg_sync`, `hg_egress_lane` and `hg_queue_manager` (at its reduced size) passed on older sources and must be laid out again. `hg_policer`, `hg_classifier` and `hg_mgmt` (at its reduced size) fail after two attempts each (rows in the layout table of `syn/README.md`): the detailed routing of `hg_policer` and `hg_mgmt` grew past the machine's 23 GB in its first pass, and the placement of `hg_classifier` left cells unplaced among its 232 register files. The layout of `hg_buffer_manager` at its reduced size has had one attempt, stopped in global routing, which failed setup by 252.3 ps after clock tree synthesis at the share lookup of buffer admission, since registered. A detailed routing holds 6 to 21 GB on this machine, so only one runs at a time, and `hg_egress_lane` at production size (18.9 GB) needs the machine to itself. |
 | Gate-level tests | The top-level testbench of `dv/tb` needs eight ports and is not run on a netlist. The reduced netlist runs only `make gl-reset` and `make gl-forwarding`, without delays. |
 | Hold at output ports | -25.5 ps (total -2,220.9 ps) in `hg_mac` at `rx_count_gray_o`, `xgmii_txd_o` and `xgmii_txc_o`, on flops that drive an output port directly, after synthesis with ideal clocks. The output delays count from the clock's arrival at a flop of the unit, so in layout these ports need about 64 ps of path after their flop, which hold repair adds (+5.7 ps in the layout of `hg_mac`). |
 | Queue discard double fault | A multicast frame whose copies are discarded in two queues, by two independent uncorrectable queue link errors while it is queued on both, is counted by both discards. `LOST_CELLS` then reads up to that frame's cells too high while other frames are in use, and the admission charge of its ingress port and class up to as many cells too low. Both are exact again once the buffer drains. The limits are specified under Queue link errors and checked by `queue_ecc_double_fault`. |
