@@ -1107,6 +1107,47 @@ own checks.
        frames after the table's edges, with the middle column taken as the
        counter shows, are then compared with the model as ``RUNT`` frames of
        their stored length, and a few frames per port are forwarded.
+   * - ``host_arrival_stamps``
+     - The arrival time of host frames. The host input holds ``tvalid`` high
+       and offers each beat in the cycle after the handshake of the beat
+       before it, so the ingress port has reason to hold back the start of a
+       frame: two sync frames still kept, or the previous frame not yet
+       closed. Sync frames of 60 to 260 bytes with zero to two tags go back
+       to back, two to five at a time, to the host output, which is always
+       ready. The arrival in continuous time that each copy's correction
+       field shows must lie within 1 ns of the rising edge that ended the
+       first beat's handshake, with continuous time taken from
+       ``TIME_CONT_LO/HI`` beside ``TIME_NS_LO``. Runs of two to five
+       ordinary frames of 60 to 180 bytes, every third run behind two sync
+       frames, are followed 300 core cycles after the last beat by a read of
+       ``ARRIVAL_LO/HI`` of port 8, which must give the last frame's first
+       beat within 1 ns. Every sixth sync run and every fifth ordinary run
+       have five idle cycles between frames. Sync frames also arrive at line
+       rate on ports 0 and 1, port 1 with 5-byte gaps, and the arrival in
+       their correction fields on the host output must lie within 5.2 ns of
+       the start character. No test reaches a full frame queue of the
+       ingress port, because the specification gives no way to fill it.
+   * - ``tt_admission_after_set``
+     - TT admission while the time base works out the cycle position again.
+       ``SYNC_ENABLE`` is 0 and the schedule stopped, with a 10,000 ns
+       cycle and one TT stream per port, window 1,000 to 2,000 ns, served on
+       the port three above. ``TIME_SET`` is performed in a chosen core cycle
+       so that the time becomes 1,010 ns into a cycle (twelve times), 910 ns
+       (three times) or 1,930 ns (three times), and every port sends a frame
+       whose start is sampled 9 to 100 ns after the set takes effect and one
+       150 to 790 ns after it. Frames inside the window must be admitted in
+       the cycle of their arrival and frames outside it counted as
+       ``TT_WINDOW``. A sync master then steps the time by 40 ns to about
+       1,010 ns into a cycle at the close that makes the state
+       ``SYNCHRONIZED`` (``SYNC_CYCLES`` 1), with frames 25 to 100 ns after
+       the step, and ``CYCLE_LEN`` changes to 12,500 ns at 1,010 ns into a
+       cycle of either length, with frames 20 to 90 ns and 200 to 690 ns
+       after the write. The specification gives no latency for that write,
+       so these frames start at least 20 ns after it. After each case the
+       time is set back two cycles and the schedule runs through the
+       frames' cycle, whose entries must send every admitted frame on time.
+       A frame with a wrong admission cycle would be counted as ``TT_LATE``
+       or stay in its slot. Every counter is compared with the model.
 
 Unit testbenches and proofs
 ---------------------------

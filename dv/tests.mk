@@ -21,7 +21,8 @@ TESTS := forwarding registers buffer_exhaustion throughput_random throughput_mix
 	sync_step_back_delay sync_step_below_zero tt_time_wrap \
 	register_access admission_limits policing_edges mac_start_in_frame \
 	irq_ecc_logs counter_snapshot tt_multicast_slot class_wait_drr be_bucket_rules \
-	policing_wrap_short_cut table_status_cycles rx_dropped_init
+	policing_wrap_short_cut table_status_cycles rx_dropped_init host_arrival_stamps \
+	tt_admission_after_set
 
 # about 17 and 8 CPU minutes, so they run by make test-long and not by make test
 LONG_TESTS := throughput_random_long throughput_mix_long

@@ -30,6 +30,7 @@ package hg_tb_pkg;
   typedef class hg_rule_tests;
   typedef class hg_queue_tests;
   typedef class hg_status_tests;
+  typedef class hg_arrival_tests;
   `include "hg_tb_tests.svh"
   `include "hg_tb_underrun.svh"
   `include "hg_tb_mgmt_cases.svh"
@@ -53,4 +54,5 @@ package hg_tb_pkg;
   `include "hg_tb_rule_tests.svh"
   `include "hg_tb_queue_tests.svh"
   `include "hg_tb_status_tests.svh"
+  `include "hg_tb_arrival_tests.svh"
 endpackage

@@ -2359,6 +2359,10 @@ class hg_test_runner;
         hg_status_tests status = new(tests);
         status.run_table_status_cycles();
       end
+      "host_arrival_stamps", "tt_admission_after_set": begin
+        hg_arrival_tests arrival = new(tests);
+        arrival.run(name);
+      end
       default: tb_error($sformatf("unknown test %s", name));
     endcase
     report(name, tests);
