@@ -614,13 +614,14 @@ class hg_arrival_tests;
     bit [95:0] stepped;
     hg_frame frames[$];
 
-    set_time_at(64'(first * StepSyncCycleNs + 5000), performed, "set before the step");
+    // the master's first record reaches the unit more than 8,192 ns after the set
+    set_time_at(64'(first * StepSyncCycleNs + 1000), performed, "set before the step");
     sync_cases.configure_master(0, 1'b1, StepMasterPort, StepMasterStream, 0);
     env.bus.write(RegSyncCycleLen, StepSyncCycleNs);
     env.bus.write(RegSyncCloseDelay, StepCloseDelay);
     env.bus.write(RegSyncLimits, 32'h000f_0101);
     env.bus.write(RegSyncPrecision, 32'd500);
-    tt_cases.wait_ns(real'(first * StepSyncCycleNs) + 10000.0);
+    tt_cases.wait_ns(real'(first * StepSyncCycleNs) + 3000.0);
     tt_cases.sched.write_control(1'b1, 0, 1'b0);
     offset_sync_at(first, 300);
 
