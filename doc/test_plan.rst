@@ -1130,8 +1130,10 @@ own checks.
    * - ``tt_admission_after_set``
      - TT admission while the time base works out the cycle position again.
        ``SYNC_ENABLE`` is 0 and the schedule stopped, with a 10,000 ns
-       cycle and one TT stream per port, window 1,000 to 2,000 ns, served on
-       the port three above. ``TIME_SET`` is performed in a chosen core cycle
+       cycle and two TT streams per port, window 1,000 to 2,000 ns, served
+       on the port three above by entries of their own, one for the frames
+       early after a change and one for the later frames, because an entry
+       sends one frame. ``TIME_SET`` is performed in a chosen core cycle
        so that the time becomes 1,010 ns into a cycle (twelve times), 910 ns
        (three times) or 1,930 ns (three times), and every port sends a frame
        whose start is sampled 9 to 100 ns after the set takes effect and one
@@ -1147,7 +1149,8 @@ own checks.
        time is set back two cycles and the schedule runs through the
        frames' cycle, whose entries must send every admitted frame on time.
        A frame with a wrong admission cycle would be counted as ``TT_LATE``
-       or stay in its slot. Every counter is compared with the model.
+       or stay in its slot, and no frame may be counted as ``TT_LATE``.
+       Every counter is compared with the model.
 
 Unit testbenches and proofs
 ---------------------------

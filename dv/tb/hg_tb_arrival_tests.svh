@@ -3,6 +3,7 @@ localparam int ArrivalPlainStream = 751;
 localparam int ArrivalLinkStream = 752;
 localparam int ArrivalTaggedVid = 90;
 localparam int AdmissionStream = 760;
+localparam int AdmissionLaterStream = 780;
 localparam int StepMasterStream = 770;
 localparam int StepMasterPort = 7;
 localparam int unsigned StepSyncCycleNs = 50000;
@@ -443,9 +444,10 @@ class hg_arrival_tests;
     tb_error($sformatf("%s: STATUS.CYCLE_VALID stays low", what));
   endtask
 
-  // one TT frame of the port's stream whose start character is sampled after the instant
-  function hg_frame tt_frame_after(int port, realtime instant, real delay_ns, int length);
-    hg_frame frame = env.make_frame(stream_mac(AdmissionStream + port), port, length);
+  // one TT frame whose start character is sampled after the instant
+  function hg_frame tt_frame_after(int port, int stream, realtime instant, real delay_ns,
+                                   int length);
+    hg_frame frame = env.make_frame(stream_mac(stream), port, length);
     frame.not_before = instant + delay_ns * 1000.0;
     frame.force_lane = 0;
     env.drivers[port].send(frame);
@@ -462,8 +464,8 @@ class hg_arrival_tests;
                 $sformatf("%s, set back", what));
     wait_cycle_valid(what);
     tt_cases.sched.start(0, real'(cycle - 2) * length + 1500.0);
-    tt_cases.wait_ns(real'(cycle) * length + 7000.0);
-    tt_cases.sched.stop(real'(cycle) * length + 7000.0);
+    tt_cases.wait_ns(real'(cycle) * length + 8500.0);
+    tt_cases.sched.stop(real'(cycle) * length + 8500.0);
     served_cycles++;
   endtask
 
@@ -477,8 +479,10 @@ class hg_arrival_tests;
       real span = first_high - first_low;
       real first = first_low + span * real'((port * 5 + batch * 3) % 16) / 15.0;
       real second = second_low + (second_high - second_low) * real'((port * 3 + batch * 7) % 8) / 7.0;
-      frames.push_back(tt_frame_after(port, instant, first, 60 + (port * 17 + batch * 29) % 140));
-      frames.push_back(tt_frame_after(port, instant, second, 60 + (port * 23 + batch * 13) % 140));
+      frames.push_back(tt_frame_after(port, AdmissionStream + port, instant, first,
+                                      60 + (port * 17 + batch * 29) % 140));
+      frames.push_back(tt_frame_after(port, AdmissionLaterStream + port, instant, second,
+                                      60 + (port * 23 + batch * 13) % 140));
     end
     set_time_at(64'(cycle * longint'(tt_cases.tt.cycle_len) + offset), performed,
                 $sformatf("set %0d", batch));
@@ -506,15 +510,19 @@ class hg_arrival_tests;
     clock.calibrate();
     mark_edges();
 
-    // one stream per ingress port, window 1,000 to 2,000 ns, each served on the third port on
-    for (int port = 0; port < MacPorts; port++) begin
-      int stream = AdmissionStream + port;
-      int egress = (port + 3) % MacPorts;
-      tt_cases.sched.add_tt_stream(0, stream, 9'(1 << egress), 1522, 1000, 2000,
-                                   stream_mac(stream));
-      tt_cases.tt.tables[0][egress].push_back(
-          '{offset: 4000 + 150 * egress, stream: stream, next_cycle: 1'b0});
-      streams.push_back(stream);
+    // Two streams per ingress port, window 1,000 to 2,000 ns, served on the third port on,
+    // one for the frames within 100 ns of a change and one for the later frames. An entry
+    // sends one frame, so each frame has an entry of its own in its admission cycle.
+    for (int later = 0; later < 2; later++) begin
+      for (int port = 0; port < MacPorts; port++) begin
+        int stream = (later ? AdmissionLaterStream : AdmissionStream) + port;
+        int egress = (port + 3) % MacPorts;
+        tt_cases.sched.add_tt_stream(0, stream, 9'(1 << egress), 1522, 1000, 2000,
+                                     stream_mac(stream));
+        tt_cases.tt.tables[0][egress].push_back(
+            '{offset: 4000 + 2000 * later + 150 * egress, stream: stream, next_cycle: 1'b0});
+        streams.push_back(stream);
+      end
     end
     // the sync master's stream ends at admission, written before the bank is validated
     env.api.add_stream(stream_mac(StepMasterStream), 12'd1, StepMasterStream, 1, 9'h000);
@@ -550,8 +558,10 @@ class hg_arrival_tests;
       hg_frame frames[$];
       set_time_at(base + 1010 - longint'($floor(elapsed)), set_cycle, "set before the length change");
       for (int port = 0; port < MacPorts; port++) begin
-        frames.push_back(tt_frame_after(port, instant, 20.0 + 10.0 * real'(port), 60 + 11 * port));
-        frames.push_back(tt_frame_after(port, instant, 200.0 + 70.0 * real'(port), 100));
+        frames.push_back(tt_frame_after(port, AdmissionStream + port, instant,
+                                        20.0 + 10.0 * real'(port), 60 + 11 * port));
+        frames.push_back(tt_frame_after(port, AdmissionLaterStream + port, instant,
+                                        200.0 + 70.0 * real'(port), 100));
       end
       tt_cases.tt.cycle_len = 12500;
       clock.write_at(addresses, values, cycles, "cycle length change", responses, performed);
@@ -565,9 +575,9 @@ class hg_arrival_tests;
     tt_cases.stop_feeds();
     tt_cases.finish(streams);
     tests.check_link_errors();
-    if (tt_cases.tt.launched.sum() != admitted_expected())
-      tb_error($sformatf("%0d TT frames sent, %0d admitted by the model", tt_cases.tt.launched.sum(),
-                         admitted_expected()));
+    if (tt_cases.tt.launched.sum() != admitted_expected() || late_frames() != 0)
+      tb_error($sformatf("%0d TT frames sent and %0d counted as TT_LATE, %0d admitted by the model",
+                         tt_cases.tt.launched.sum(), late_frames(), admitted_expected()));
     tests.results = $sformatf(
         {
           "%0d TT frames after %0d time sets and a cycle length change, starts %.1f to %.1f ns ",
@@ -639,7 +649,8 @@ class hg_arrival_tests;
     effect = close_cycle + StepEffectCycles;
     instant = edge_at(effect);
     for (int port = 0; port < StepMasterPort; port++)
-      frames.push_back(tt_frame_after(port, instant, 25.0 + 12.0 * real'(port), 60 + 20 * port));
+      frames.push_back(tt_frame_after(port, AdmissionStream + port, instant,
+                                      25.0 + 12.0 * real'(port), 60 + 20 * port));
     stepped = clock.time_at(effect) + {64'(StepMasterOffset), 32'h0};
     #(instant - 1000000.0 - $realtime);
     rebase_exact(effect, stepped);
@@ -669,11 +680,16 @@ class hg_arrival_tests;
     env.model.ns_origin = time_real(value);
   endfunction
 
+  function int late_frames();
+    int count = 0;
+    foreach (tt_cases.tt.late[port]) count += int'(tt_cases.tt.late[port].frames);
+    return count;
+  endfunction
+
   function int admitted_expected();
     int count = 0;
     foreach (env.model.expects[i])
-    if (env.model.expects[i].stream >= AdmissionStream
-        && env.model.expects[i].stream < AdmissionStream + MacPorts
+    if (env.model.expects[i].class_code == ClassTt
         && env.model.expects[i].final_reason == ReasonForwarded)
       count++;
     return count;
