@@ -32,6 +32,7 @@ package hg_tb_pkg;
   typedef class hg_status_tests;
   typedef class hg_link_tests;
   typedef class hg_short_cycle_tests;
+  typedef class hg_arrival_tests;
   `include "hg_tb_tests.svh"
   `include "hg_tb_underrun.svh"
   `include "hg_tb_mgmt_cases.svh"
@@ -57,4 +58,5 @@ package hg_tb_pkg;
   `include "hg_tb_status_tests.svh"
   `include "hg_tb_link_tests.svh"
   `include "hg_tb_short_cycle_tests.svh"
+  `include "hg_tb_arrival_tests.svh"
 endpackage

@@ -2367,6 +2367,10 @@ class hg_test_runner;
         hg_short_cycle_tests short_cycles = new(tests);
         short_cycles.run(name);
       end
+      "host_arrival_stamps", "tt_admission_after_set": begin
+        hg_arrival_tests arrival = new(tests);
+        arrival.run(name);
+      end
       default: tb_error($sformatf("unknown test %s", name));
     endcase
     report(name, tests);
