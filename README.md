@@ -127,25 +127,26 @@ same for the whole run.
 
 | Target | What it does | Wall time in `make ci` | CPU time |
 |---|---|---|---|
-| `make lint` | Verilator `-Wall` and slang on `hg_top`, in the flop build and in the silicon build (`HG_RAM_MACROS`, with the register file models) | 0:22 | 0:21 |
-| `make elab` | Yosys reads the design and rejects latches, loops and bad nets, in the flop build and in the silicon build (the register files as black boxes) | 0:51 | 0:57 |
-| `make test` | Unit testbenches, every top-level test and the macro tests | in `make ci` taken from the coverage run | |
-| `make test-macros` | Four top-level tests on the silicon build (`HG_RAM_MACROS` with the register file models), in `build/test_macros` | not yet run in `make ci` | 19:29 alone with `TEST_JOBS=2`, 3:06 of it in the runs |
-| `make coverage` | Line and branch coverage of `rtl/` over every test, and the test plan's cover points; in `make ci` also the test verdicts | 28:29 | 115:24 |
-| `make formal` | SymbiYosys proofs, 17 tasks | 0:01 to 5:18 per task | 18:22 in all |
-| `make mutants` | Planted one-line faults, each run against its test | 14:07 | 22:35 |
+| `make lint` | Verilator `-Wall` and slang on `hg_top`, in the flop build and in the silicon build (`HG_RAM_MACROS`, with the register file models) | 1:40 | 1:01 |
+| `make elab` | Yosys reads the design and rejects latches, loops and bad nets, in the flop build and in the silicon build (the register files as black boxes) | 3:23 | 2:30 |
+| `make test` | Unit testbenches, every top-level test and the macro tests | in `make ci` taken from the coverage run and `make test-macros` | |
+| `make test-macros` | Four top-level tests on the silicon build (`HG_RAM_MACROS` with the register file models), in `build/test_macros` | 22:38 | 18:34 |
+| `make coverage` | Line and branch coverage of `rtl/` over every test, and the test plan's cover points; in `make ci` also the test verdicts | 57:11 | 157:08 |
+| `make formal` | SymbiYosys proofs, 17 tasks | 0:02 to 10:41 per task | 24:30 in all |
+| `make mutants` | Planted one-line faults, each run against its test | 33:36 | 32:33 |
 | `make test-long` | The long throughput runs, outside CI | | about 17 and 8 minutes |
 | `make synth`, `make synth-unit UNIT=<unit>`, `make pnr`, `make gl-synth`, `make gl` (`make gl-reset` and `make gl-forwarding`), `make gl-rtl` | Synthesis and timing, layout and gate-level tests (see `syn/README.md`) | outside CI | |
 
 The times are from `bash .ci/run` with an empty `HOME` and `CI_JOBS=6` on
-the final sources, on an 8-core machine that also ran a layout and a unit
-synthesis. `bash .ci/run` took 28:36 of wall time, and `make ci` took 28:29
-and 157.7 CPU minutes (user and system). It ran 78 top-level tests and 15
-unit testbench configurations. On two cores (`taskset -c 0,1`, `CI_JOBS=2`)
-with the Debian packages already installed, `bash .ci/run` took 53:25 of
-wall time on older sources, when `make ci` took 105.8 CPU minutes. It was
-not run on two cores again, and at 157.7 CPU minutes it needs at least 79
-minutes there.
+the final sources, on an 8-core machine that also ran a whole-design
+synthesis, two layouts, a gate-level synthesis and unit syntheses, so more
+jobs ran than there were cores. `bash .ci/run` took 57:20 of wall time, and
+`make ci` took 57:12 and 236.3 CPU minutes (user and system). It ran 82
+top-level tests and 15 unit testbench configurations, and the four macro
+tests. On two cores (`taskset -c 0,1`, `CI_JOBS=2`) with the Debian packages
+already installed, `bash .ci/run` took 53:25 of wall time on older sources,
+when `make ci` took 105.8 CPU minutes. It was not run on two cores again
+(see Known issues).
 
 ## Measured results
 
@@ -167,13 +168,14 @@ corner. Targets are the requirements'.
 | 69-byte frames on all eight ports | line rate | 14.032 to 14.046 Mframes/s per port, none lost | `make test-line_rate_69` |
 | Ingress timestamp error, links drifting by ppm | within 5.2 ns | +0.79 to +3.08 ns | `make test-timestamps` |
 | Residence time added to forwarded sync frames under load, time set while queued | within 6.4 ns | worst 2.78 ns | `make test-sync_residence` |
-| Core clock, post-synthesis, per unit | 575 MHz | all twelve units synthesized alone meet setup at the slow corner, least slack +42.8 ps (`hg_sync`); table in `syn/README.md` | `make synth-unit UNIT=...` |
+| Arrival time of host frames offered back to back, in the correction field of forwarded sync frames and in `ARRIVAL_LO/HI` | within 1 ns of the first beat's handshake edge | worst -0.96 ns over 156 sync frames, -0.91 ns over 32 reads | `make test-host_arrival_stamps` |
+| Core clock, post-synthesis, per unit | 575 MHz | all twelve units synthesized alone meet setup at the slow corner, least slack +42.8 ps (`hg_sync`), three of them on older sources; table in `syn/README.md` | `make synth-unit UNIT=...` |
 | Planted one-line faults caught | 30, at most two waived | 43 rows: 39 killed, 2 proved equivalent (M07 by eqy, M05 at its outputs by a miter), 2 waived | `make mutants` |
 | RTL lines and branches run by all tests, and the test plan's cover points | 90% of lines and of branches, every cover point | 99.1% of lines, 98.0% of branches, 45 of 45 cover points | `make coverage` |
 
 Proofs from `make formal` (SymbiYosys), each at the reduced size given in
 its `.sby` file, one make target per task (`make formal-<task>`). Every task
-passed in the last `make ci`. The longest took 5:18 of wall time (`formal-overlap-invariants`):
+passed in the last `make ci`. The longest took 10:41 of wall time (`formal-overlap-invariants`):
 
 | Property | Result |
 |---|---|
@@ -206,9 +208,9 @@ on older sources.
 | Step | Result | Make target |
 |---|---|---|
 | Whole design synthesized and timed at full size | fails: 1,219,176 cells, 2,571 register files, 842,827 um2, setup -147.7 ps at the slow corner (total -123.9 ns) from the round robin turn of a port's lower-class selection through its queue pop into the link RAM of that port's queue; hold -25.5 ps at the fast corner only at output ports driven straight from a flop, with ideal clocks. The queue pop now leaves the lower-class selection from a register, which breaks the worst path. Six more path families inside single units fail in the whole design (Known issues), and it has not been synthesized again. | `make synth` |
-| Units synthesized alone at full size | all twelve meet setup at the slow corner, the least slack +42.8 ps (`hg_sync`); hold fails only at the output port flops of `hg_mac` (-25.5 ps) | `make synth-unit UNIT=...` |
-| Layout on the current sources | `hg_scrubber`, `hg_mac`, `hg_time_base` and `hg_reconfig` pass: every net routed, 0 router DRC violations, no negative setup or hold slack at either corner | `make pnr-unit UNIT=...` |
-| Layout on older sources | `hg_host_port`, `hg_ingress_port`, `hg_sync`, `hg_egress_lane` (1,024 dispatch entries) and `hg_queue_manager` (512 cells, 64 streams, two ports) passed, and each must be laid out again | `make pnr-unit UNIT=...` |
+| Units synthesized alone at full size | all twelve meet setup at the slow corner, the least slack +42.8 ps (`hg_sync`); hold fails only at the output port flops of `hg_mac` (-25.5 ps). `hg_mac`, `hg_reconfig`, `hg_ingress_port`, `hg_policer`, `hg_classifier`, `hg_egress_lane`, `hg_queue_port`, `hg_mgmt` and `hg_buffer_manager` were synthesized on the current sources, the others on older sources (table in `syn/README.md`) | `make synth-unit UNIT=...` |
+| Layout on the current sources | `hg_scrubber`, `hg_host_port`, `hg_mac` and `hg_time_base` pass: every net routed, 0 router DRC violations, no negative setup or hold slack at either corner | `make pnr-unit UNIT=...` |
+| Layout on older sources | `hg_reconfig`, `hg_ingress_port`, `hg_sync`, `hg_egress_lane` (1,024 dispatch entries) and `hg_queue_manager` (512 cells, 64 streams, two ports) passed, and each must be laid out again | `make pnr-unit UNIT=...` |
 | Layout of `hg_policer`, `hg_classifier` and `hg_mgmt` (64 streams) | fail after two attempts each: the detailed routing of `hg_policer` and `hg_mgmt` did not fit in the machine's 23 GB, and the placement of `hg_classifier` left cells unplaced among its 232 register files | `make pnr-unit UNIT=...` |
 | Layout of `hg_buffer_manager` at 512 cells | one attempt, stopped in global routing; its failing path after clock tree synthesis has since been registered | `make pnr-unit UNIT=hg_buffer_manager` |
 | Reduced netlist started from X in Icarus leaves reset with every control output known | passes, `READY` at core cycle 542, on the netlist of the sources before the registered queue pop | `make gl-reset` |
@@ -226,9 +228,9 @@ targets has two ports, 512 cells, 16 streams, 8 buckets and 16 entries
 | Item | Reason |
 |---|---|
 | `make synth` on the whole design | Not closed after three attempts. The last, on the sources before the changes R7-15 to R7-22 of the design review, synthesized the whole design to 1,219,176 cells and 2,571 register files (842,827 um2) in 1 h 49 min and failed setup at the slow corner by 147.7 ps (total -123.9 ns). Its worst paths run from the round robin turn of a port's lower-class selection through the deficit compare, the commit and the queue pop into the link RAM write enable of that port's queue, from `hg_egress_lane` into `hg_queue_manager` without a register, so the port budgets of each unit alone hide them. A timing query on the same netlist after the same buffering finds, among its 2,000 worst endpoints, these path families: the queue pop from a port's lower-class selection into the link RAM of its queue (-147.7 ps, 916 endpoints), the read-modify-write of the RC policer's state RAM (-140.4 ps, 68), the ingress lookup (-98.9 ps, 5), the decoded queue select of a queue port into its pending and held-cell counts (-69.6 ps, 227), the collection number of the sync unit into its collector (-56.7 ps, 477), the read-modify-write of the TT slot RAM (-48.0 ps, 305) and the return split of buffer admission (-42.6 ps, 2). Only the first crosses between units. The others meet setup in their units synthesized alone, so the estimate for the whole design is the stricter one. The queue pop now leaves the lower-class selection from a register, so that path now ends at a flop in each unit. The other families have no fix yet, and the whole design has not been synthesized again. Hold fails by 25.5 ps at the fast corner only at output ports driven straight from a flop, with ideal clocks. |
-| `make pnr` | Not passed. `hg_scrubber`, `hg_mac`, `hg_time_base` and `hg_reconfig` pass on the current sources, `hg_mac` with a hold repair margin (+5.7 ps of hold at the fast corner). `hg_host_port`, `hg_ingress_port`, `hg_sync`, `hg_egress_lane` and `hg_queue_manager` (at its reduced size) passed on older sources and must be laid out again. `hg_policer`, `hg_classifier` and `hg_mgmt` (at its reduced size) fail after two attempts each (rows in the layout table of `syn/README.md`): the detailed routing of `hg_policer` and `hg_mgmt` grew past the machine's 23 GB in its first pass, and the placement of `hg_classifier` left cells unplaced among its 232 register files. The layout of `hg_buffer_manager` at its reduced size has had one attempt, stopped in global routing, which failed setup by 252.3 ps after clock tree synthesis at the share lookup of buffer admission, since registered. A detailed routing holds 6 to 21 GB on this machine, so only one runs at a time, and `hg_egress_lane` at production size (18.9 GB) needs the machine to itself. |
+| `make pnr` | Not passed. `hg_scrubber`, `hg_host_port`, `hg_mac` and `hg_time_base` pass on the current sources, `hg_mac` with a hold repair margin (+7.3 ps of hold at the fast corner). `hg_reconfig`, `hg_ingress_port`, `hg_sync`, `hg_egress_lane` and `hg_queue_manager` (at its reduced size) passed on older sources and must be laid out again, the four with register files because their RAM wrappers now keep the read word in flops. `hg_policer`, `hg_classifier` and `hg_mgmt` (at its reduced size) fail after two attempts each (rows in the layout table of `syn/README.md`): the detailed routing of `hg_policer` and `hg_mgmt` grew past the machine's 23 GB in its first pass, and the placement of `hg_classifier` left cells unplaced among its 232 register files. The layout of `hg_buffer_manager` at its reduced size has had one attempt, stopped in global routing, which failed setup by 252.3 ps after clock tree synthesis at the share lookup of buffer admission, since registered. A detailed routing holds 6 to 21 GB on this machine, so only one runs at a time, and `hg_egress_lane` at production size (18.9 GB) needs the machine to itself. |
 | Gate-level tests | The top-level testbench of `dv/tb` needs eight ports and is not run on a netlist. The reduced netlist runs only `make gl-reset` and `make gl-forwarding`, without delays. |
-| Hold at output ports | -25.5 ps (total -2,220.9 ps) in `hg_mac` at `rx_count_gray_o`, `xgmii_txd_o` and `xgmii_txc_o`, on flops that drive an output port directly, after synthesis with ideal clocks. The output delays count from the clock's arrival at a flop of the unit, so in layout these ports need about 64 ps of path after their flop, which hold repair adds (+5.7 ps in the layout of `hg_mac`). |
+| Hold at output ports | -25.5 ps (total -2,220.9 ps) in `hg_mac` at `rx_count_gray_o`, `xgmii_txd_o` and `xgmii_txc_o`, on flops that drive an output port directly, after synthesis with ideal clocks. The output delays count from the clock's arrival at a flop of the unit, so in layout these ports need about 64 ps of path after their flop, which hold repair adds (+7.3 ps in the layout of `hg_mac`). |
 | Queue discard double fault | A multicast frame whose copies are discarded in two queues, by two independent uncorrectable queue link errors while it is queued on both, is counted by both discards. `LOST_CELLS` then reads up to that frame's cells too high while other frames are in use, and the admission charge of its ingress port and class up to as many cells too low. Both are exact again once the buffer drains. The limits are specified under Queue link errors and checked by `queue_ecc_double_fault`. |
 | Bounded proofs | Buffer conservation passes to depth 32, the overlap check that the entry resolved next lies after the lower-class frames ahead of it to depth 28 (32 in a narrowed environment), the dispatcher's own invariants, with an egress port that pauses a cycle after each fetch it takes as the real one does, to depth 20, and `hg_slots.sby` to depth 18, because its harness knows the watched frame only by its handle, which repeats after 8,192 enqueues. The guard arithmetic, the epoch properties, the cuckoo move check, the slot outcome checks (with the slot service's held fetch) and the overlap checks on guarded commits and sent TT frames are proved by k-induction. The resolution check and the dispatcher's invariants cannot be proved in a harness that bounds neither the slot answer nor the egress port's acceptance: an entry held about 2^31 ns behind a scrub discard reaches the 32-bit compare with a wrapped time, and with the egress port always ready the wire projection can run ahead of time without bound. The buffer proof would need invariants over its linked free lists, which are not written. The proofs read the RTL with `FORMAL` defined, which turns the assertions of every module in a harness into clocked immediate ones, so they are proved or bounded together with the harness properties. Each `.sby` file gives its reason. |
 | Fetch offers of lower classes | The slot service keeps an offered TT frame asserted and unchanged until the egress port takes it, which the slot outcome proof checks. A lower-class offer of the dispatcher may still change, or give way to a TT offer, while it is not taken. This is safe because the egress port reads a fetch only in the cycle in which it accepts it, and no proof states that rule at the egress port. |
@@ -244,8 +246,16 @@ targets has two ports, 512 cells, 16 streams, 8 buckets and 16 entries
 | Transmit gap maximum | The maximum gap of 15 bytes and the mean of 12 bytes apply only while the next frame is ready, which the monitor cannot see at the XGMII. They are checked inside windows that `throughput_random`, `throughput_mix`, their long versions and `buffer_exhaustion` declare while their queues are backlogged. The line-rate tests declare none, because each egress port there is fed at no more than its own rate. |
 | Late entries more than a cycle behind | An entry handled more than one cluster cycle after its time gets a launch time a whole number of cycles after its entry time. The frame still leaves at once and is counted late. |
 | Cycle timing not all observable | `reconfig_races` and `cycle_timing` test at exact core cycles the commit point, the stream write window, the end of the retire interval, the step hold (h + 1 and h + 2), a held time set applied in b + 11, the controller's epoch flip in b + 3 (read back in b + 4 and b + 5) and the end of the entry write window. The consumers' view of the flip in b + 5 is not tested, because the flip leaves the bank of every cycle unchanged and shows nowhere outside `hg_top`. The first cycle of the entry write window (s - 1) is not tested either, because the schedule block serves one access at a time, so no later access can reach that cycle. |
-| Area | The ingress ports keep their time snapshots and the per-frame FIFOs under 1,024 bits in flops. Register files are most of the area: 1,088 in the queue manager and 836 in the buffer manager. The areas are those of the PDK's fake register-file views. The held-cell counts for queue link errors make one egress queue port 30,103 cells (`make synth-unit UNIT=hg_queue_port`). |
+| Area | The ingress ports keep their time snapshots and the per-frame FIFOs under 1,024 bits in flops. Register files are most of the area: 1,088 in the queue manager and 836 in the buffer manager. The areas are those of the PDK's fake register-file views. The held-cell counts for queue link errors make one egress queue port 30,086 cells (`make synth-unit UNIT=hg_queue_port`). |
 | Mutants | Two survivors are waived with reasons in `dv/mutants/mutants.tsv`, the most the requirements allow. M06 (the receive cap flag) is believed equivalent: a two-copy simulation of frames of 9,190 to 9,250 bytes showed no output difference, and a miter proof by k-induction passed outside the repository, but the runner's own miter proof fails because the receiver's unreset data registers start different in the two copies. M43 (the walker's generation count on a reload) is not equivalent at the walker's outputs, and no test shows the difference. M39 and M40 are killed only by `sync_coldstart`. |
 | Coverage exclusions | Function bodies that return from inside an `if` or `case` are excluded, because Verilator 5.052 counts none of their arms, so misses inside them are hidden. |
 | File size | `hg_top.sv` has about 900 lines of instances and wiring, above the 600-line guide. Moving each port's dispatcher and egress port into `hg_egress_lane` saved only 18 lines, because the lines are port lists. |
 | Wall-clock limits under load | On a machine loaded far beyond its cores, `tt_guard`, `tt_accuracy`, `sync_faulty`, `sync_coldstart` and `reconfig_target` overran the 600 s limit of `make test` and passed with a longer one. `make ci` runs no more jobs than cores. |
+| Short core resets | The specification sets no minimum width for a core reset. A probe simulation of one MAC found that, with a core reset shorter than about 25 ns, the `SENT` report of a frame finished during the reset can reach its egress port after the release (101 of 6,000 trials), where the egress port would likely pair it with its next frame, and a frame arriving during such a reset can be counted as `RX_DROPPED`, which the specification excludes. No test resets the core for less than 50 core cycles. |
+| Core reset at the transmit pins | The rule for frames on the wire at a core reset (Clocks, resets and initialization) was found from the RTL and a probe simulation of one MAC. `reset_core` stops predicting during the reset and accepts anything on the pins then, so no top-level test checks the third and seventh transmit edges of that rule. `reset_first_access` checks that frames with at least 256 bytes left end with an error character. |
+| Host frames across a step | A host frame whose first beat is taken before a step and whose start word reaches the ingress port after it gets its arrival in the new timeline, as a receive stamp does, up to 1 ns off, and its sync record is not marked `STEP` although the step took effect after its first beat. |
+| Cycle length changes | The specification gives no cycle in which a `CYCLE_LEN` write takes effect. The ingress ports hold start words while `STATUS.CYCLE_VALID` is 0, which begins about two core cycles after the write, so a frame converted in those two cycles is judged on the old length. `tt_admission_after_set` starts its frames at least 20 ns after the write. A start word held across the wrap of synchronized time at 2^64 takes a full cycle length from cycle 0 when the last cycle before the wrap was cut short. |
+| Held read word area | The RAM wrappers keep the read word of every macro RAM in flops, 10,996 flops over `hg_top`. About 3,400 of them sit behind the ingress per-frame FIFOs, which would not need them, because their reads bypass the RAM output. |
+| Silicon build tests | `make test-macros` runs four top-level tests on the silicon build. Tests that load a counter row by hierarchical path (such as `counter_carry`) reach only the flop array and cannot run on it. |
+| `INCREMENT_NS` strobes | A write of `INCREMENT_NS` applies the increment whatever its strobes, which the register map does not state. |
+| Two-core CI time | `bash .ci/run` was not timed on two cores on these sources. Its 236.3 CPU minutes were measured with more jobs than cores on the machine, which inflates CPU time. If that time held on two cores, a run there would take at least 118 minutes, close to the two-hour limit. The last two-core run, on older sources, took 53:25 at 105.8 CPU minutes. |

@@ -129,33 +129,37 @@ leaves the lower-class selection from a register, and the other families have
 no fix yet. Hold fails only at output ports driven straight from a flop
 (`xgmii_txc_o`), with ideal clocks.
 
-| `make synth-unit UNIT=` | Cells | Register files | Area (um2) | Setup (ps) | Hold (ps) |
-|---|---|---|---|---|---|
-| `hg_mac` | 9,756 | 8 | 2,039 | +989.1 | -25.5 |
-| `hg_time_base` | 14,018 | 0 | 2,216 | +445.4 | +21.1 |
-| `hg_reconfig` | 21,544 | 16 | 7,429 | +419.4 | +21.1 |
-| `hg_ingress_port` | 29,346 | 15 | 5,694 | +450.2 | +2.2 |
-| `hg_queue_port` | 30,103 | 64 | 21,581 | +338.1 | +2.2 |
-| `hg_sync` | 34,357 | 0 | 4,729 | +42.8 | +21.1 |
-| `hg_policer` | 35,733 | 32 | 13,632 | +68.0 | +21.1 |
-| `hg_classifier` | 35,127 | 232 | 68,559 | +642.0 | +19.0 |
-| `hg_egress_lane` | 43,034 | 16 | 10,858 | +174.9 | +2.2 |
-| `hg_mgmt` | 65,013 | 104 | 37,301 | +486.0 | +11.3 |
-| `hg_buffer_manager` | 102,752 | 836 | 243,522 | +168.2 | +1.9 |
-| `hg_queue_manager` | 324,559 | 1,088 | 341,946 | +213.6 | +2.2 |
+| `make synth-unit UNIT=` | Sources | Cells | Register files | Area (um2) | Setup (ps) | Hold (ps) |
+|---|---|---|---|---|---|---|
+| `hg_mac` | current | 9,756 | 8 | 2,039 | +989.1 | -25.5 |
+| `hg_time_base` | earlier | 14,018 | 0 | 2,216 | +445.4 | +21.1 |
+| `hg_reconfig` | current | 21,380 | 16 | 7,409 | +444.1 | +21.1 |
+| `hg_ingress_port` | current | 30,581 | 15 | 5,954 | +287.2 | +2.2 |
+| `hg_queue_port` | current | 30,086 | 64 | 21,526 | +391.7 | +2.2 |
+| `hg_sync` | earlier | 34,357 | 0 | 4,729 | +42.8 | +21.1 |
+| `hg_policer` | current | 35,733 | 32 | 13,632 | +68.0 | +21.1 |
+| `hg_classifier` | current | 37,764 | 232 | 68,903 | +639.1 | +19.0 |
+| `hg_egress_lane` | current | 43,567 | 16 | 10,922 | +147.1 | +2.2 |
+| `hg_mgmt` | current | 66,318 | 104 | 37,539 | +451.4 | +11.3 |
+| `hg_buffer_manager` | current | 99,955 | 836 | 242,907 | +142.0 | +1.9 |
+| `hg_queue_manager` | earlier | 324,559 | 1,088 | 341,946 | +213.6 | +2.2 |
 
-Each unit is timed with the port budgets of the constraints, so a path
-between two units is checked only by `make synth`. The hold figure of
-`hg_mac` is at flops that drive its output ports directly. `hg_scrubber` and
-`hg_host_port` are synthesized only by their layouts.
+Sources are current where the unit was synthesized on the sources of this
+release, and earlier where it was synthesized on older sources. Of the latter,
+`hg_time_base` and `hg_sync` have no file changed by this release, and the
+others contain RAMs whose wrappers now keep the read word in flops. Each unit
+is timed with the port budgets of the constraints, so a path between two units
+is checked only by `make synth`. The hold figure of `hg_mac` is at flops that
+drive its output ports directly. `hg_scrubber` and `hg_host_port` are
+synthesized only by their layouts.
 
 | `make pnr-unit UNIT=` | Parameters | Sources | Cells | Area (um2) | Nets, unrouted | Router DRC | Setup (ps) | Hold (ps) | Result |
 |---|---|---|---|---|---|---|---|---|---|
 | `hg_scrubber` | production | current | 827 | 100 | 938, 0 | 0 | +722.5 | +39.5 | pass |
-| `hg_host_port` | production | current | 1,131 | 143 | 1,195, 0 | 0 | +851.5 | +39.9 | pass |
-| `hg_mac` | production | current | 13,705 | 2,339 | 11,718, 0 | 0 | +903.1 | +5.7 | pass |
+| `hg_host_port` | production | current | 1,516 | 190 | 1,812, 0 | 0 | +893.9 | +40.1 | pass |
+| `hg_mac` | production | current | 14,246 | 2,423 | 12,193, 0 | 0 | +752.0 | +7.3 | pass |
 | `hg_time_base` | production | current | 18,285 | 2,506 | 17,681, 0 | 0 | +303.3 | +21.0 | pass |
-| `hg_reconfig` | production | current | 27,146 | 7,901 | 26,770, 0 | 0 | +65.6 | +17.8 | pass |
+| `hg_reconfig` | production | earlier | 27,146 | 7,901 | 26,770, 0 | 0 | +65.6 | +17.8 | pass |
 | `hg_ingress_port` | production, port 0 | earlier | 37,238 | 6,473 | 33,162, 0 | 0 | +76.9 | +30.8 | pass |
 | `hg_sync` | production | earlier | 38,561 | 5,058 | 39,276, 0 | 0 | +53.5 | +27.3 | pass |
 | `hg_policer` | production | earlier | 60,709 before routing | 15,195 | | | -110.5 after global routing | +28.8 after global routing | fails after two attempts: global routing overflowed at the general settings, and detailed routing did not fit in the machine's 23 GB at those of `hg_mac` |
