@@ -213,7 +213,7 @@ on older sources.
 | Layout on older sources | `hg_reconfig`, `hg_ingress_port`, `hg_sync`, `hg_egress_lane` (1,024 dispatch entries) and `hg_queue_manager` (512 cells, 64 streams, two ports) passed, and each must be laid out again | `make pnr-unit UNIT=...` |
 | Layout of `hg_policer`, `hg_classifier` and `hg_mgmt` (64 streams) | fail after two attempts each: the detailed routing of `hg_policer` and `hg_mgmt` did not fit in the machine's 23 GB, and the placement of `hg_classifier` left cells unplaced among its 232 register files | `make pnr-unit UNIT=...` |
 | Layout of `hg_buffer_manager` at 512 cells | one attempt, stopped in global routing; its failing path after clock tree synthesis has since been registered | `make pnr-unit UNIT=hg_buffer_manager` |
-| Reduced netlist started from X in Icarus leaves reset with every control output known | passes, `READY` at core cycle 542, on the netlist of the sources before the registered queue pop | `make gl-reset` |
+| Reduced netlist started from X in Icarus leaves reset with every control output known | passes, `READY` at core cycle 542, on the netlist of the current sources with register file models that drive X after every read clock edge without a read | `make gl-reset` |
 | Reduced netlist passes the gate-level forwarding test | passes, 5 of 5 frames in 1,660 core cycles, on the same netlist | `make gl-forwarding` |
 | The same two tests on the RTL at the reduced sizes | both pass, `READY` at core cycle 542, 5 of 5 frames in 1,660 core cycles | `make gl-rtl` |
 

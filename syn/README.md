@@ -177,9 +177,9 @@ positive in every routed unit.
 
 | Target | Runs | Result |
 |---|---|---|
-| `make gl-synth` | synthesis of `hg_top` at `GL_SIZES` (two MAC ports, 512 cells, 16 streams, 8 buckets, 16 dispatch entries) into `build/syn/gl/` | 575,514 cells, 107,258 um2, 21 min, peak memory 2.8 GB, on the sources before the registered queue pop of the lower-class selection |
+| `make gl-synth` | synthesis of `hg_top` at `GL_SIZES` (two MAC ports, 512 cells, 16 streams, 8 buckets, 16 dispatch entries) into `build/syn/gl/` | 589,611 cells, 109,455 um2, 52 min on a loaded machine, peak memory 2.9 GB |
 | `make gl-timing` | timing of that netlist as in `make synth` | not run |
-| `make gl-reset` | reset release, `STATUS` polled until `READY`, `ID` read, 100 more core cycles | passes, `READY` at core cycle 542, every control output known to core cycle 646 |
+| `make gl-reset` | reset release, `STATUS` polled until `READY`, `ID` read, 100 more core cycles | passes on the netlist of the current sources, with register file models that drive X after every read clock edge without a read, `READY` at core cycle 542, every control output known to core cycle 646 |
 | `make gl-forwarding` | two streams written, five frames sent between the two ports and one to an unknown address, every transmitted frame compared with bytes and an FCS computed in the testbench | passes, 5 of 5 frames in 1,660 core cycles, on the same netlist |
 | `make gl-rtl` | both tests on the RTL in Verilator | both pass, `READY` at core cycle 542, 5 of 5 frames in 1,660 core cycles |
 
