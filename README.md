@@ -194,20 +194,20 @@ target, are tabulated in `syn/README.md`. Every unit of `hg_top`
 synthesized alone at production size meets setup at the slow corner after
 pre-placement buffering, with the least slack in `hg_sync` (+42.8 ps), and
 hold fails only at flops of `hg_mac` that drive its output ports directly
-(-25.5 ps, with ideal clocks). The whole design fails setup by 147.7 ps on a
-path between two units (see Sign-off).
+(-25.5 ps, with ideal clocks). The whole design, on the sources before the
+defect repairs R7-23 to R7-28, fails setup by 11.7 ps (see Sign-off).
 
 ## Sign-off
 
 The design is not signed off for release 1.0. The whole design fails setup
-at the slow corner by 147.7 ps on a path between two units, the layouts of
+at the slow corner by 11.7 ps on the sources before the latest repairs, the layouts of
 `hg_policer`, `hg_classifier` and `hg_mgmt` fail after two attempts each,
 `hg_buffer_manager` has had one layout attempt, and five passing layouts ran
 on older sources.
 
 | Step | Result | Make target |
 |---|---|---|
-| Whole design synthesized and timed at full size | fails: 1,219,176 cells, 2,571 register files, 842,827 um2, setup -147.7 ps at the slow corner (total -123.9 ns) from the round robin turn of a port's lower-class selection through its queue pop into the link RAM of that port's queue; hold -25.5 ps at the fast corner only at output ports driven straight from a flop, with ideal clocks. The queue pop now leaves the lower-class selection from a register, which breaks the worst path. Six more path families inside single units fail in the whole design (Known issues), and it has not been synthesized again. | `make synth` |
+| Whole design synthesized and timed at full size | fails, on the sources before the repairs R7-23 to R7-28: 1,224,631 cells, 2,571 register files, 843,460 um2, setup -11.7 ps at the slow corner (total -410.6 ps) on the read-modify-write of the RC policer's state RAM, which meets setup in `hg_policer` alone; hold -25.5 ps at the fast corner with ideal clocks. It has not been synthesized on the current sources. | `make synth` |
 | Units synthesized alone at full size | all twelve meet setup at the slow corner, the least slack +42.8 ps (`hg_sync`); hold fails only at the output port flops of `hg_mac` (-25.5 ps). `hg_mac`, `hg_reconfig`, `hg_ingress_port`, `hg_policer`, `hg_classifier`, `hg_egress_lane`, `hg_queue_port`, `hg_mgmt` and `hg_buffer_manager` were synthesized on the current sources, the others on older sources (table in `syn/README.md`) | `make synth-unit UNIT=...` |
 | Layout on the current sources | `hg_scrubber`, `hg_host_port`, `hg_mac` and `hg_time_base` pass: every net routed, 0 router DRC violations, no negative setup or hold slack at either corner | `make pnr-unit UNIT=...` |
 | Layout on older sources | `hg_reconfig`, `hg_ingress_port`, `hg_sync`, `hg_egress_lane` (1,024 dispatch entries) and `hg_queue_manager` (512 cells, 64 streams, two ports) passed, and each must be laid out again | `make pnr-unit UNIT=...` |
@@ -227,7 +227,7 @@ targets has two ports, 512 cells, 16 streams, 8 buckets and 16 entries
 
 | Item | Reason |
 |---|---|
-| `make synth` on the whole design | Not closed after three attempts. The last, on the sources before the changes R7-15 to R7-22 of the design review, synthesized the whole design to 1,219,176 cells and 2,571 register files (842,827 um2) in 1 h 49 min and failed setup at the slow corner by 147.7 ps (total -123.9 ns). Its worst paths run from the round robin turn of a port's lower-class selection through the deficit compare, the commit and the queue pop into the link RAM write enable of that port's queue, from `hg_egress_lane` into `hg_queue_manager` without a register, so the port budgets of each unit alone hide them. A timing query on the same netlist after the same buffering finds, among its 2,000 worst endpoints, these path families: the queue pop from a port's lower-class selection into the link RAM of its queue (-147.7 ps, 916 endpoints), the read-modify-write of the RC policer's state RAM (-140.4 ps, 68), the ingress lookup (-98.9 ps, 5), the decoded queue select of a queue port into its pending and held-cell counts (-69.6 ps, 227), the collection number of the sync unit into its collector (-56.7 ps, 477), the read-modify-write of the TT slot RAM (-48.0 ps, 305) and the return split of buffer admission (-42.6 ps, 2). Only the first crosses between units. The others meet setup in their units synthesized alone, so the estimate for the whole design is the stricter one. The queue pop now leaves the lower-class selection from a register, so that path now ends at a flop in each unit. The other families have no fix yet, and the whole design has not been synthesized again. Hold fails by 25.5 ps at the fast corner only at output ports driven straight from a flop, with ideal clocks. |
+| `make synth` on the whole design | Not closed after four attempts. The last, on the sources before the repairs R7-23 to R7-28 of the design review, synthesized the whole design to 1,224,631 cells and 2,571 register files (843,460 um2) in 2 h 23 min on a loaded machine and failed setup at the slow corner by 11.7 ps (total -410.6 ps), on the read-modify-write of the RC policer's state RAM from the read data of one register file row into the write data of the RAM. That path meets setup in `hg_policer` synthesized alone (+279.1 ps), so the unit's port budgets hide the extra load of the whole design, and it has no fix yet. The path between units that failed before, from a port's lower-class selection into the link RAM of its queue, now meets setup. Hold fails by 25.5 ps at the fast corner, with ideal clocks, the figure of the flops of `hg_mac` that drive output ports directly. The whole design has not been synthesized on the current sources, whose RAM wrappers add a 2-to-1 multiplexer on the read data of every register file. |
 | `make pnr` | Not passed. `hg_scrubber`, `hg_host_port`, `hg_mac` and `hg_time_base` pass on the current sources, `hg_mac` with a hold repair margin (+7.3 ps of hold at the fast corner). `hg_reconfig`, `hg_ingress_port`, `hg_sync`, `hg_egress_lane` and `hg_queue_manager` (at its reduced size) passed on older sources and must be laid out again, the four with register files because their RAM wrappers now keep the read word in flops. `hg_policer`, `hg_classifier` and `hg_mgmt` (at its reduced size) fail after two attempts each (rows in the layout table of `syn/README.md`): the detailed routing of `hg_policer` and `hg_mgmt` grew past the machine's 23 GB in its first pass, and the placement of `hg_classifier` left cells unplaced among its 232 register files. The layout of `hg_buffer_manager` at its reduced size has had one attempt, stopped in global routing, which failed setup by 252.3 ps after clock tree synthesis at the share lookup of buffer admission, since registered. A detailed routing holds 6 to 21 GB on this machine, so only one runs at a time, and `hg_egress_lane` at production size (18.9 GB) needs the machine to itself. |
 | Gate-level tests | The top-level testbench of `dv/tb` needs eight ports and is not run on a netlist. The reduced netlist runs only `make gl-reset` and `make gl-forwarding`, without delays. |
 | Hold at output ports | -25.5 ps (total -2,220.9 ps) in `hg_mac` at `rx_count_gray_o`, `xgmii_txd_o` and `xgmii_txc_o`, on flops that drive an output port directly, after synthesis with ideal clocks. The output delays count from the clock's arrival at a flop of the unit, so in layout these ports need about 64 ps of path after their flop, which hold repair adds (+7.3 ps in the layout of `hg_mac`). |

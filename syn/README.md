@@ -107,27 +107,22 @@ fill.
 
 | `make synth` | Cells | Register files | Area (um2) | Setup (ps) | Hold (ps) |
 |---|---|---|---|---|---|
-| `hg_top` | 1,219,176 | 2,571 | 842,827 | -147.7 | -25.5 |
+| `hg_top` | 1,224,631 | 2,571 | 843,460 | -11.7 | -25.5 |
 
-The whole design was synthesized in 1 h 49 min on the sources before the
-changes R7-15 to R7-22 of the design review. Its failing setup paths (total
--123.9 ns) run from the round robin turn of a port's lower-class selection
-through the deficit compare, the commit and the queue pop into the link RAM
-write enable of that port's queue, a path that crosses from `hg_egress_lane`
-into `hg_queue_manager` without a register. A timing query on the same netlist
-after the same buffering finds, among its 2,000 worst endpoints, these path
-families: the queue pop from a port's lower-class selection into the link RAM
-of its queue (-147.7 ps, 916 endpoints), the read-modify-write of the RC
-policer's state RAM (-140.4 ps, 68), the ingress lookup (-98.9 ps, 5), the
-decoded queue select of a queue port into its pending and held-cell counts
-(-69.6 ps, 227), the collection number of the sync unit into its collector
-(-56.7 ps, 477), the read-modify-write of the TT slot RAM (-48.0 ps, 305) and
-the return split of buffer admission (-42.6 ps, 2). Only the first crosses
-between units. The others meet setup in their units synthesized alone, so the
-estimate for the whole design is the stricter one. Since then the queue pop
-leaves the lower-class selection from a register, and the other families have
-no fix yet. Hold fails only at output ports driven straight from a flop
-(`xgmii_txc_o`), with ideal clocks.
+The whole design was synthesized in 2 h 23 min on a loaded machine (peak
+memory 6.6 GB in synthesis, about 9 GB in pre-placement buffering), on the
+sources before the changes R7-23 to R7-28 of the design review. It misses
+setup at the slow corner by 11.7 ps (total -410.6 ps), on the read-modify-
+write of the RC policer's state RAM, from the read data of one register file
+row through the policer arithmetic into the write data of the RAM. That path
+meets setup in `hg_policer` synthesized alone (+279.1 ps on the current
+sources), so the port budgets of the unit alone do not show it. The earlier
+worst path, from the round robin turn of a port's lower-class selection into
+the link RAM of its queue, no longer fails since the queue pop leaves the
+selection from a register. Hold fails at the fast corner by 25.5 ps (total
+-14,703.8 ps), the figure of the flops that drive output ports directly in
+`hg_mac` synthesized alone, with ideal clocks. The whole design has not been
+synthesized on the current sources.
 
 | `make synth-unit UNIT=` | Sources | Cells | Register files | Area (um2) | Setup (ps) | Hold (ps) |
 |---|---|---|---|---|---|---|
