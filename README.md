@@ -169,7 +169,7 @@ corner. Targets are the requirements'.
 | Ingress timestamp error, links drifting by ppm | within 5.2 ns | +0.79 to +3.08 ns | `make test-timestamps` |
 | Residence time added to forwarded sync frames under load, time set while queued | within 6.4 ns | worst 2.78 ns | `make test-sync_residence` |
 | Arrival time of host frames offered back to back, in the correction field of forwarded sync frames and in `ARRIVAL_LO/HI` | within 1 ns of the first beat's handshake edge | worst -0.96 ns over 156 sync frames, -0.91 ns over 32 reads | `make test-host_arrival_stamps` |
-| Core clock, post-synthesis, per unit | 575 MHz | all twelve units synthesized alone meet setup at the slow corner, least slack +42.8 ps (`hg_sync`), three of them on older sources; table in `syn/README.md` | `make synth-unit UNIT=...` |
+| Core clock, post-synthesis, per unit | 575 MHz | all twelve units synthesized alone meet setup at the slow corner, least slack +42.8 ps (`hg_sync`), `hg_time_base` and `hg_sync` on older sources; table in `syn/README.md` | `make synth-unit UNIT=...` |
 | Planted one-line faults caught | 30, at most two waived | 43 rows: 39 killed, 2 proved equivalent (M07 by eqy, M05 at its outputs by a miter), 2 waived | `make mutants` |
 | RTL lines and branches run by all tests, and the test plan's cover points | 90% of lines and of branches, every cover point | 99.1% of lines, 98.0% of branches, 45 of 45 cover points | `make coverage` |
 
@@ -208,7 +208,7 @@ on older sources.
 | Step | Result | Make target |
 |---|---|---|
 | Whole design synthesized and timed at full size | fails, on the sources before the repairs R7-23 to R7-28: 1,224,631 cells, 2,571 register files, 843,460 um2, setup -11.7 ps at the slow corner (total -410.6 ps) on the read-modify-write of the RC policer's state RAM, which meets setup in `hg_policer` alone; hold -25.5 ps at the fast corner with ideal clocks. It has not been synthesized on the current sources. | `make synth` |
-| Units synthesized alone at full size | all twelve meet setup at the slow corner, the least slack +42.8 ps (`hg_sync`); hold fails only at the output port flops of `hg_mac` (-25.5 ps). `hg_mac`, `hg_reconfig`, `hg_ingress_port`, `hg_policer`, `hg_classifier`, `hg_egress_lane`, `hg_queue_port`, `hg_mgmt` and `hg_buffer_manager` were synthesized on the current sources, the others on older sources (table in `syn/README.md`) | `make synth-unit UNIT=...` |
+| Units synthesized alone at full size | all twelve meet setup at the slow corner, the least slack +42.8 ps (`hg_sync`); hold fails only at the output port flops of `hg_mac` (-25.5 ps). `hg_mac`, `hg_reconfig`, `hg_ingress_port`, `hg_policer`, `hg_classifier`, `hg_egress_lane`, `hg_queue_port`, `hg_mgmt`, `hg_buffer_manager` and `hg_queue_manager` were synthesized on the current sources, the others on older sources (table in `syn/README.md`) | `make synth-unit UNIT=...` |
 | Layout on the current sources | `hg_scrubber`, `hg_host_port`, `hg_mac` and `hg_time_base` pass: every net routed, 0 router DRC violations, no negative setup or hold slack at either corner | `make pnr-unit UNIT=...` |
 | Layout on older sources | `hg_reconfig`, `hg_ingress_port`, `hg_sync`, `hg_egress_lane` (1,024 dispatch entries) and `hg_queue_manager` (512 cells, 64 streams, two ports) passed, and each must be laid out again | `make pnr-unit UNIT=...` |
 | Layout of `hg_policer`, `hg_classifier` and `hg_mgmt` (64 streams) | fail after two attempts each: the detailed routing of `hg_policer` and `hg_mgmt` did not fit in the machine's 23 GB, and the placement of `hg_classifier` left cells unplaced among its 232 register files | `make pnr-unit UNIT=...` |

@@ -137,7 +137,7 @@ synthesized on the current sources.
 | `hg_egress_lane` | current | 43,567 | 16 | 10,922 | +147.1 | +2.2 |
 | `hg_mgmt` | current | 66,318 | 104 | 37,539 | +451.4 | +11.3 |
 | `hg_buffer_manager` | current | 99,955 | 836 | 242,907 | +142.0 | +1.9 |
-| `hg_queue_manager` | earlier | 324,559 | 1,088 | 341,946 | +213.6 | +2.2 |
+| `hg_queue_manager` | current | 322,487 | 1,088 | 341,401 | +234.7 | +2.2 |
 
 Sources are current where the unit was synthesized on the sources of this
 release, and earlier where it was synthesized on older sources. Of the latter,
