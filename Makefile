@@ -69,7 +69,7 @@ ci-verify:
 	grep -q "^test PASS" $(CI_LOG)/verdicts && grep -q "^coverage PASS" $(CI_LOG)/verdicts
 
 # register file models of the silicon build, which defines HG_RAM_MACROS
-RAM_MODELS := $(wildcard syn/models/*.v)
+RAM_MODELS := $(wildcard syn/models/*.v syn/models/cells/*.v)
 
 # lint: Verilator -Wall and slang's default warnings on the flop build and the
 # silicon build, warnings as errors; waivers sit in the RTL next to the line

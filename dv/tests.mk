@@ -174,7 +174,7 @@ test-long: $(TEST_BIN) $(CASE_PCAPS)
 # models, in a build of its own. One test per kind of macro RAM user is enough,
 # as every configuration-specific line is in the two RAM wrappers.
 MACRO_BUILD ?= $(HG_ROOT)/build/test_macros
-MACRO_MODELS := $(wildcard $(HG_ROOT)/syn/models/*.v)
+MACRO_MODELS := $(wildcard $(HG_ROOT)/syn/models/*.v $(HG_ROOT)/syn/models/cells/*.v)
 MACRO_TESTS := forwarding line_rate_64 tt_gap_drop ecc_multicast
 
 .PHONY: test-macros test-macros-run

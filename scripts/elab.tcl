@@ -21,7 +21,7 @@ set defines {}
 if {[info exists ::env(HG_ELAB_MACROS)]} {
   set build macros
   lappend defines -DHG_RAM_MACROS
-  foreach model [lsort [glob $root/syn/models/*.v]] {
+  foreach model [lsort [glob $root/syn/models/*.v $root/syn/models/cells/*.v]] {
     yosys read_verilog -lib $model
   }
 }

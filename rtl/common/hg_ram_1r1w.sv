@@ -173,9 +173,11 @@ module hg_ram_1r1w #(
       end
     end
 
-    // read select, used only in the cycle after a read
+    // the read select loads only on a read, so it holds with the macros
     always_ff @(posedge clk_i) begin
-      rd_lane_q <= rd_lane;
+      if (rd_en_i) begin
+        rd_lane_q <= rd_lane;
+      end
     end
 
     for (genvar group = 0; group < SELECT_GROUPS; group++) begin : g_hot
@@ -183,7 +185,7 @@ module hg_ram_1r1w #(
           .WIDTH(ROWS)
       ) u_select (
           .clk_i (clk_i),
-          .en_i  (1'b1),
+          .en_i  (rd_en_i),
           .data_i(rd_row_hot),
           .data_o(rd_row_hot_q[group])
       );
@@ -192,12 +194,24 @@ module hg_ram_1r1w #(
     logic [LINE_W-1:0] rd_lines[ROWS];
     logic [LINE_W-1:0] rd_line;
 
+    // The read clock of each row is gated by the row's read enable, so a
+    // macro sees a read clock edge only when it reads, and its outputs keep
+    // the word read until its next read. A macro's outputs are unknown after
+    // a read clock edge without a read.
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       logic wr_en;
       logic rd_en;
+      logic rd_clk;
 
       assign wr_en = wr_en_i && (wr_tile == TILE_W'(row));
       assign rd_en = rd_en_i && rd_row_hot[row];
+
+      ICGx1_ASAP7_75t_R u_read_gate (
+          .CLK (clk_i),
+          .ENA (rd_en),
+          .SE  (1'b0),
+          .GCLK(rd_clk)
+      );
 
       for (genvar column = 0; column < COLUMNS; column++) begin : g_column
         if (KIND == 0) begin : g_128x64
@@ -207,7 +221,7 @@ module hg_ram_1r1w #(
               .waddr_in (wr_slot),
               .wdata_in (wr_line[column*MACRO_WIDTH+:MACRO_WIDTH]),
               .wmask_in (wr_mask[column*MACRO_WIDTH+:MACRO_WIDTH]),
-              .rclk     (clk_i),
+              .rclk     (rd_clk),
               .ren_in   (rd_en),
               .raddr_in (rd_slot),
               .rdata_out(rd_lines[row][column*MACRO_WIDTH+:MACRO_WIDTH])
@@ -219,7 +233,7 @@ module hg_ram_1r1w #(
               .waddr_in (wr_slot),
               .wdata_in (wr_line[column*MACRO_WIDTH+:MACRO_WIDTH]),
               .wmask_in (wr_mask[column*MACRO_WIDTH+:MACRO_WIDTH]),
-              .rclk     (clk_i),
+              .rclk     (rd_clk),
               .ren_in   (rd_en),
               .raddr_in (rd_slot),
               .rdata_out(rd_lines[row][column*MACRO_WIDTH+:MACRO_WIDTH])
@@ -231,7 +245,7 @@ module hg_ram_1r1w #(
               .waddr_in (wr_slot),
               .wdata_in (wr_line[column*MACRO_WIDTH+:MACRO_WIDTH]),
               .wmask_in (wr_mask[column*MACRO_WIDTH+:MACRO_WIDTH]),
-              .rclk     (clk_i),
+              .rclk     (rd_clk),
               .ren_in   (rd_en),
               .raddr_in (rd_slot),
               .rdata_out(rd_lines[row][column*MACRO_WIDTH+:MACRO_WIDTH])
@@ -257,43 +271,13 @@ module hg_ram_1r1w #(
       assign rd_line[LOW+:BITS] = line;
     end
 
-    logic [WIDTH-1:0] rd_word;
-
     always_comb begin
-      rd_word = rd_line[WIDTH-1:0];
+      rd_data_o = rd_line[WIDTH-1:0];
       for (int unsigned lane = 1; lane < FOLD; lane++) begin
         if (32'(rd_lane_q) == lane) begin
-          rd_word = rd_line[lane*WIDTH+:WIDTH];
+          rd_data_o = rd_line[lane*WIDTH+:WIDTH];
         end
       end
-    end
-
-    // The macro outputs are unknown from the first read clock edge without a
-    // read, so the word is taken from them only in the cycle after a read
-    // and from a copy in flops after that.
-    localparam int unsigned HOLD_GROUPS = (WIDTH + SELECT_GROUP_W - 1) / SELECT_GROUP_W;
-
-    logic [HOLD_GROUPS-1:0] rd_fresh_q;
-    logic [      WIDTH-1:0] rd_held_q;
-
-    for (genvar group = 0; group < HOLD_GROUPS; group++) begin : g_hold
-      localparam int unsigned LOW = group * SELECT_GROUP_W;
-      localparam int unsigned BITS = (WIDTH - LOW < SELECT_GROUP_W) ? WIDTH - LOW : SELECT_GROUP_W;
-
-      hg_replica_reg #(
-          .WIDTH(1)
-      ) u_fresh (
-          .clk_i (clk_i),
-          .en_i  (1'b1),
-          .data_i(rd_en_i),
-          .data_o(rd_fresh_q[group])
-      );
-
-      assign rd_data_o[LOW+:BITS] = rd_fresh_q[group] ? rd_word[LOW+:BITS] : rd_held_q[LOW+:BITS];
-    end
-
-    always_ff @(posedge clk_i) begin
-      rd_held_q <= rd_data_o;
     end
 
     `HG_ASSERT(a_rd_data_held, clk_i, 1'b1, !rd_en_i |=> $stable(rd_data_o))

@@ -126,22 +126,36 @@ module hg_ram_2clk #(
 
     assign wr_line = LINE_W'(wr_data_i);
 
-    // read select, used only in the cycle after a read
+    // the read select loads only on a read, so it holds with the macros
     logic [TILE_W-1:0] rd_tile_q;
 
     always_ff @(posedge clk_rd_i) begin
-      rd_tile_q <= rd_tile;
+      if (rd_en_i) begin
+        rd_tile_q <= rd_tile;
+      end
     end
 
     logic [LINE_W-1:0] rd_lines[2**TILE_W];
 
+    // The read clock of each row is gated by the row's read enable, so a
+    // macro sees a read clock edge only when it reads, and its outputs keep
+    // the word read until its next read. A macro's outputs are unknown after
+    // a read clock edge without a read.
     for (genvar row = 0; row < 2 ** TILE_W; row++) begin : g_row
       if (row < ROWS) begin : g_used
         logic wr_en;
         logic rd_en;
+        logic rd_clk;
 
         assign wr_en = wr_en_i && (wr_tile == TILE_W'(row));
         assign rd_en = rd_en_i && (rd_tile == TILE_W'(row));
+
+        ICGx1_ASAP7_75t_R u_read_gate (
+            .CLK (clk_rd_i),
+            .ENA (rd_en),
+            .SE  (1'b0),
+            .GCLK(rd_clk)
+        );
 
         for (genvar column = 0; column < COLUMNS; column++) begin : g_column
           if (KIND == 0) begin : g_128x64
@@ -151,7 +165,7 @@ module hg_ram_2clk #(
                 .waddr_in (wr_slot),
                 .wdata_in (wr_line[column*MACRO_WIDTH+:MACRO_WIDTH]),
                 .wmask_in ({MACRO_WIDTH{1'b1}}),
-                .rclk     (clk_rd_i),
+                .rclk     (rd_clk),
                 .ren_in   (rd_en),
                 .raddr_in (rd_slot),
                 .rdata_out(rd_lines[row][column*MACRO_WIDTH+:MACRO_WIDTH])
@@ -163,7 +177,7 @@ module hg_ram_2clk #(
                 .waddr_in (wr_slot),
                 .wdata_in (wr_line[column*MACRO_WIDTH+:MACRO_WIDTH]),
                 .wmask_in ({MACRO_WIDTH{1'b1}}),
-                .rclk     (clk_rd_i),
+                .rclk     (rd_clk),
                 .ren_in   (rd_en),
                 .raddr_in (rd_slot),
                 .rdata_out(rd_lines[row][column*MACRO_WIDTH+:MACRO_WIDTH])
@@ -175,7 +189,7 @@ module hg_ram_2clk #(
                 .waddr_in (wr_slot),
                 .wdata_in (wr_line[column*MACRO_WIDTH+:MACRO_WIDTH]),
                 .wmask_in ({MACRO_WIDTH{1'b1}}),
-                .rclk     (clk_rd_i),
+                .rclk     (rd_clk),
                 .ren_in   (rd_en),
                 .raddr_in (rd_slot),
                 .rdata_out(rd_lines[row][column*MACRO_WIDTH+:MACRO_WIDTH])
@@ -187,39 +201,7 @@ module hg_ram_2clk #(
       end
     end
 
-    logic [WIDTH-1:0] rd_word;
-
-    assign rd_word = rd_lines[rd_tile_q][WIDTH-1:0];
-
-    // The macro outputs are unknown from the first read clock edge without a
-    // read, so the word is taken from them only in the cycle after a read
-    // and from a copy in flops after that. The select is copied per 32
-    // output bits to keep its fanout short.
-    localparam int unsigned HOLD_GROUP_W = 32;
-    localparam int unsigned HOLD_GROUPS = (WIDTH + HOLD_GROUP_W - 1) / HOLD_GROUP_W;
-
-    logic [HOLD_GROUPS-1:0] rd_fresh_q;
-    logic [      WIDTH-1:0] rd_held_q;
-
-    for (genvar group = 0; group < HOLD_GROUPS; group++) begin : g_hold
-      localparam int unsigned LOW = group * HOLD_GROUP_W;
-      localparam int unsigned BITS = (WIDTH - LOW < HOLD_GROUP_W) ? WIDTH - LOW : HOLD_GROUP_W;
-
-      hg_replica_reg #(
-          .WIDTH(1)
-      ) u_fresh (
-          .clk_i (clk_rd_i),
-          .en_i  (1'b1),
-          .data_i(rd_en_i),
-          .data_o(rd_fresh_q[group])
-      );
-
-      assign rd_data_o[LOW+:BITS] = rd_fresh_q[group] ? rd_word[LOW+:BITS] : rd_held_q[LOW+:BITS];
-    end
-
-    always_ff @(posedge clk_rd_i) begin
-      rd_held_q <= rd_data_o;
-    end
+    assign rd_data_o = rd_lines[rd_tile_q][WIDTH-1:0];
 
     `HG_ASSERT(a_rd_data_held, clk_rd_i, 1'b1, !rd_en_i |=> $stable(rd_data_o))
   end
