@@ -1091,3 +1091,35 @@ and medium for a missed budget or target.
        hierarchical path, and a RAM of one tile row has its tile address
        tied to zero.
      - ``make lint`` and ``make elab`` pass on both builds.
+   * - R7-30
+     - The fix of R7-25 put a 2-to-1 multiplexer between the macro word and
+       its copy in flops on the read data of every register file, and the
+       copy was loaded from ``rd_data_o``, so both sat on the read path in
+       the read cycle. The whole design (``make synth``) missed setup at the
+       slow corner by 192.1 ps (total -882,182.6 ps), on a path from
+       ``rdata_out`` of a TT slot RAM through that multiplexer and the slot
+       read-modify-write into ``wdata_in`` of the same macro.
+     - medium
+     - Each tile row of macros takes its read clock from an ASAP7
+       integrated clock gate (``ICGx1_ASAP7_75t_R``) enabled by the row's
+       read enable, so a macro sees a read clock edge only when it reads
+       and keeps its read data until its next read. The row, lane and tile
+       selects load only on a read. The copy, its 10,996 flops and the
+       multiplexer are removed, so only the row and lane selects lie between
+       the macro pins and the output. The output still changes only after a read, and a
+       read of the address being written still returns the old word. The
+       simulations of the silicon build read a behavioral model of the gate,
+       and the gate-level simulation reads the library's own model.
+     - ``make synth``: setup ___ ps. ``make synth-unit UNIT=hg_policer``
+       keeps its 32 clock gates and gives 36,162 cells and 13,704 um2, with
+       +211.2 ps of setup at the slow corner on the read-modify-write of the
+       RC state RAM, from the read data of one row into the write data of
+       another, and +21.1 ps of hold at the fast corner. The clock gating
+       checks at the gate enables meet setup by +708.9 ps and hold by
+       +117.1 ps. On the sources with the copy the same target gives +68.0 ps
+       of setup (from ``eof_valid_i`` to ``eof_ready_o``, now +318.9 ps) and
+       +279.1 ps on the same read-modify-write. The read word now reaches
+       the policer arithmetic 32.3 ps earlier, but the rest of that path, as
+       synthesis maps it, is 100.2 ps longer. ``make test-macros`` passes its
+       four tests with assertion ``a_rd_data_held`` in both wrappers, and
+       ``make lint`` and ``make elab`` pass on both builds.

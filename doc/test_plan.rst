@@ -1148,9 +1148,9 @@ own checks.
        ``fakeregfile_32x46``), among them the MAC FIFOs, the ingress
        staging RAM, the buffer, queue, TT slot and dispatch table RAMs and
        the counters. The models drive random read data after every read
-       clock edge without a read, so a wrapper whose output depends on the
-       macro holding its data fails these tests. Each test checks what it
-       checks in the flop build. Tests that load a counter row by
+       clock edge without a read, so a wrapper that lets a macro see such an
+       edge and still uses its read data fails these tests. Each test checks
+       what it checks in the flop build. Tests that load a counter row by
        hierarchical path reach only the flop array and are not run here.
    * - ``host_arrival_stamps``
      - The arrival time of host frames. The host input holds ``tvalid`` high

@@ -227,8 +227,8 @@ targets has two ports, 512 cells, 16 streams, 8 buckets and 16 entries
 
 | Item | Reason |
 |---|---|
-| `make synth` on the whole design | Not closed after four attempts. The last, on the sources before the repairs R7-23 to R7-28 of the design review, synthesized the whole design to 1,224,631 cells and 2,571 register files (843,460 um2) in 2 h 23 min on a loaded machine and failed setup at the slow corner by 11.7 ps (total -410.6 ps), on the read-modify-write of the RC policer's state RAM from the read data of one register file row into the write data of the RAM. That path meets setup in `hg_policer` synthesized alone (+279.1 ps), so the unit's port budgets hide the extra load of the whole design, and it has no fix yet. The path between units that failed before, from a port's lower-class selection into the link RAM of its queue, now meets setup. Hold fails by 25.5 ps at the fast corner, with ideal clocks, the figure of the flops of `hg_mac` that drive output ports directly. The whole design has not been synthesized on the current sources, whose RAM wrappers add a 2-to-1 multiplexer on the read data of every register file. |
-| `make pnr` | Not passed. `hg_scrubber`, `hg_host_port`, `hg_mac` and `hg_time_base` pass on the current sources, `hg_mac` with a hold repair margin (+7.3 ps of hold at the fast corner). `hg_reconfig`, `hg_ingress_port`, `hg_sync`, `hg_egress_lane` and `hg_queue_manager` (at its reduced size) passed on older sources and must be laid out again, the four with register files because their RAM wrappers now keep the read word in flops. The layout of `hg_reconfig` on the current sources was started twice: the first was killed for lack of memory in detailed routing (10.1 GB) beside the whole-design synthesis, and the second was still running at submission. `hg_policer`, `hg_classifier` and `hg_mgmt` (at its reduced size) fail after two attempts each (rows in the layout table of `syn/README.md`): the detailed routing of `hg_policer` and `hg_mgmt` grew past the machine's 23 GB in its first pass, and the placement of `hg_classifier` left cells unplaced among its 232 register files. The layout of `hg_buffer_manager` at its reduced size has had one attempt, stopped in global routing, which failed setup by 252.3 ps after clock tree synthesis at the share lookup of buffer admission, since registered. A detailed routing holds 6 to 21 GB on this machine, so only one runs at a time, and `hg_egress_lane` at production size (18.9 GB) needs the machine to itself. |
+| `make synth` on the whole design | Not closed after four attempts. The last, on the sources before the repairs R7-23 to R7-28 of the design review, synthesized the whole design to 1,224,631 cells and 2,571 register files (843,460 um2) in 2 h 23 min on a loaded machine and failed setup at the slow corner by 11.7 ps (total -410.6 ps), on the read-modify-write of the RC policer's state RAM from the read data of one register file row into the write data of the RAM. That path meets setup in `hg_policer` synthesized alone (+279.1 ps), so the unit's port budgets hide the extra load of the whole design, and it has no fix yet. The path between units that failed before, from a port's lower-class selection into the link RAM of its queue, now meets setup. Hold fails by 25.5 ps at the fast corner, with ideal clocks, the figure of the flops of `hg_mac` that drive output ports directly. The whole design has not been synthesized on the current sources. |
+| `make pnr` | Not passed. `hg_scrubber`, `hg_host_port`, `hg_mac` and `hg_time_base` pass on the current sources, `hg_mac` with a hold repair margin (+7.3 ps of hold at the fast corner). `hg_reconfig`, `hg_ingress_port`, `hg_sync`, `hg_egress_lane` and `hg_queue_manager` (at its reduced size) passed on older sources and must be laid out again, the four with register files because their RAM wrappers have changed. The layout of `hg_reconfig` on the current sources was started twice: the first was killed for lack of memory in detailed routing (10.1 GB) beside the whole-design synthesis, and the second was still running at submission. `hg_policer`, `hg_classifier` and `hg_mgmt` (at its reduced size) fail after two attempts each (rows in the layout table of `syn/README.md`): the detailed routing of `hg_policer` and `hg_mgmt` grew past the machine's 23 GB in its first pass, and the placement of `hg_classifier` left cells unplaced among its 232 register files. The layout of `hg_buffer_manager` at its reduced size has had one attempt, stopped in global routing, which failed setup by 252.3 ps after clock tree synthesis at the share lookup of buffer admission, since registered. A detailed routing holds 6 to 21 GB on this machine, so only one runs at a time, and `hg_egress_lane` at production size (18.9 GB) needs the machine to itself. |
 | Gate-level tests | The top-level testbench of `dv/tb` needs eight ports and is not run on a netlist. The reduced netlist runs only `make gl-reset` and `make gl-forwarding`, without delays. |
 | Hold at output ports | -25.5 ps (total -2,220.9 ps) in `hg_mac` at `rx_count_gray_o`, `xgmii_txd_o` and `xgmii_txc_o`, on flops that drive an output port directly, after synthesis with ideal clocks. The output delays count from the clock's arrival at a flop of the unit, so in layout these ports need about 64 ps of path after their flop, which hold repair adds (+7.3 ps in the layout of `hg_mac`). |
 | Queue discard double fault | A multicast frame whose copies are discarded in two queues, by two independent uncorrectable queue link errors while it is queued on both, is counted by both discards. `LOST_CELLS` then reads up to that frame's cells too high while other frames are in use, and the admission charge of its ingress port and class up to as many cells too low. Both are exact again once the buffer drains. The limits are specified under Queue link errors and checked by `queue_ecc_double_fault`. |
@@ -255,7 +255,6 @@ targets has two ports, 512 cells, 16 streams, 8 buckets and 16 entries
 | Core reset at the transmit pins | The rule for frames on the wire at a core reset (Clocks, resets and initialization) was found from the RTL and a probe simulation of one MAC. `reset_core` stops predicting during the reset and accepts anything on the pins then, so no top-level test checks the third and seventh transmit edges of that rule. `reset_first_access` checks that frames with at least 256 bytes left end with an error character. |
 | Host frames across a step | A host frame whose first beat is taken before a step and whose start word reaches the ingress port after it gets its arrival in the new timeline, as a receive stamp does, up to 1 ns off, and its sync record is not marked `STEP` although the step took effect after its first beat. |
 | Cycle length changes | The specification gives no cycle in which a `CYCLE_LEN` write takes effect. The ingress ports hold start words while `STATUS.CYCLE_VALID` is 0, which begins about two core cycles after the write, so a frame converted in those two cycles is judged on the old length. `tt_admission_after_set` starts its frames at least 20 ns after the write. A start word held across the wrap of synchronized time at 2^64 takes a full cycle length from cycle 0 when the last cycle before the wrap was cut short. |
-| Held read word area | The RAM wrappers keep the read word of every macro RAM in flops, 10,996 flops over `hg_top`. About 3,400 of them sit behind the ingress per-frame FIFOs, which would not need them, because their reads bypass the RAM output. |
 | Silicon build tests | `make test-macros` runs four top-level tests on the silicon build. Tests that load a counter row by hierarchical path (such as `counter_carry`) reach only the flop array and cannot run on it. |
 | `INCREMENT_NS` strobes | A write of `INCREMENT_NS` applies the increment whatever its strobes, which the register map does not state. |
 | Two-core CI time | `bash .ci/run` was not timed on two cores on these sources. Its 236.3 CPU minutes were measured with more jobs than cores on the machine, which inflates CPU time. If that time held on two cores, a run there would take at least 118 minutes, close to the two-hour limit. The last two-core run, on older sources, took 53:25 at 105.8 CPU minutes. |

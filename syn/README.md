@@ -60,12 +60,23 @@ mask. The registered row select is copied per 32 output bits in a kept
 maps the same way without packing, for `hg_async_fifo` storage above 4,096
 bits and ingress FIFOs from 1,024 bits.
 
-Both wrappers take the read data from the macros only in the cycle after a
-read and keep a copy of it in flops, which drives the output until the next
-read, so the output never depends on what a macro drives while its read port
-is disabled. This adds one flop per output bit of each macro RAM and a copy
-of the read enable per 32 output bits, 10,996 flops over the 82 macro RAMs of
-`hg_top`, and a 2-to-1 multiplexer on the read data.
+Each tile row of macros takes its read clock from an integrated clock gate
+(`ICGx1_ASAP7_75t_R`) enabled by the row's read enable, so a macro sees a
+read clock edge only when it reads and keeps its read data until its next
+read. The row, lane and tile selects load only on a read. The output
+therefore changes only after a read and never depends on what a macro drives
+while its read port is disabled, and only the row and lane selects lie
+between the macro pins and the output. The platform lists `ICG*` among its `DONT_USE_CELLS`,
+which keeps the mapper and the resizer from choosing a clock gate but leaves
+the instantiated ones in place. Static timing checks each gate's enable
+against the rising clock edge as a clock gating check.
+
+`make lint` and the simulations of the silicon build read a behavioral model
+of the gate from `models/cells/`, a latch open while the clock is low
+followed by an AND gate, and `make elab` reads it as a black box. The gated clock rises in the
+same time step as the clock it gates, before any flop output changes, so a
+macro samples its read inputs as a flop would. The gate-level simulation
+uses the library's own model from the platform instead.
 
 | Macro | Words x bits | Outline (um) | Area (um2) |
 |---|---|---|---|
