@@ -1196,6 +1196,29 @@ own checks.
        A frame with a wrong admission cycle would be counted as ``TT_LATE``
        or stay in its slot, and no frame may be counted as ``TT_LATE``.
        Every counter is compared with the model.
+   * - ``time_set_burst``, ``cycle_len_burst``
+     - Receive traffic through bursts of time base writes. ``SYNC_ENABLE`` is
+       0 and the schedule stopped. Every port sends unicast BE frames of 60 to
+       300 bytes to another port, the even ports with 5-byte gaps and the odd
+       ones with the deficit idle count, receive clocks 87.5 ppm slow to
+       87.5 ppm fast. The host input sends such frames back to back to the
+       host output. After 2 us of traffic a burst of ``TIME_SET_HI`` writes
+       (after one ``TIME_SET_LO`` write) or of ``CYCLE_LEN`` writes is
+       performed, and the traffic runs 3 us more. The bursts are 300 writes
+       back to back (2 core cycles apart), 37 writes 44 core cycles apart and
+       writes 20 to 60 core cycles apart, chosen by the seed, over about the
+       same 2,755 ns. The lengths written range from 512 ns to 10^9 ns. Every
+       frame must leave its destination exactly once and unchanged, which is
+       checked by the id each frame carries, and then by the model, and no
+       frame may be counted as ``TRUNCATED``, ``RX_DROPPED`` or any other
+       receive error. After each burst ``CYCLE_LEN`` must read the last
+       length, ``CYCLE_VALID`` must be set, the time read in a known cycle
+       must follow from the last set taking effect 8 cycles after its write
+       (or be unchanged by the length writes), and the cycle number and ns
+       within the cycle must follow from that time and length.
+       ``IRQ_STATUS`` may hold ``TBL_DONE`` alone, and every counter is
+       compared with the model. Lost frames are reported by input and by
+       their start against each burst.
 
 Unit testbenches and proofs
 ---------------------------

@@ -2371,6 +2371,10 @@ class hg_test_runner;
         hg_arrival_tests arrival = new(tests);
         arrival.run(name);
       end
+      "time_set_burst", "cycle_len_burst": begin
+        hg_burst_tests bursts = new(tests);
+        bursts.run(name);
+      end
       default: tb_error($sformatf("unknown test %s", name));
     endcase
     report(name, tests);
