@@ -1196,6 +1196,59 @@ own checks.
        A frame with a wrong admission cycle would be counted as ``TT_LATE``
        or stay in its slot, and no frame may be counted as ``TT_LATE``.
        Every counter is compared with the model.
+   * - ``tt_admission_set_burst``
+     - TT admission while the time of a running schedule is set again and
+       again. ``SYNC_ENABLE`` is 0, with a 50,000 ns cycle. Every port sends
+       TT frames to the port three above, on one stream with the window 2,000
+       to 4,000 ns and six with the window 20,000 to 22,000 ns, each served by
+       an entry of its own from 30,000 ns on. Around each burst every port
+       also sends BE frames of 60 to 200 bytes to the next port at line rate.
+       In each of 12 rounds a burst of ``TIME_SET_HI`` writes, made 6,000 ns
+       into a cycle, moves the time to 10 or 600 ns after the later window
+       opens, 200 ns before it opens or 40 ns before it closes, in the same
+       cycle. Made 26,000 ns into a cycle, it moves the time back to 400 ns
+       after the opening. Two rounds move the time to 300 ns after the opening
+       three cycles on and to 500 ns after it more than 2^32 ns on. A burst is
+       32 writes back to back (2 core cycles apart), 16 sets 40 or 60 core
+       cycles apart, six sets 150 apart, four sets 600 apart or three groups
+       of four, and in three bursts one set in the middle goes four cycles
+       back. TT frames arrive ahead of the burst, 10 to 110 ns after a set
+       inside it and 12 ns to 2.3 us after its last set. The
+       specification does not say in which timeline a frame is judged when a
+       set follows its arrival before the cycle position has been worked out,
+       so the test takes the timeline of the last set before the arrival and
+       that of every later set within 1.5 us of the arrival or of the set
+       before it. A frame is sent only where all of them, 8 ns either side,
+       give the same verdict and admission cycle. Frames inside their window
+       must be sent by the entries of their admission cycle and frames outside
+       it counted as ``TT_WINDOW``. No frame may be counted as ``TT_LATE``,
+       every BE frame must be forwarded and the receive status rows of every
+       link must read zero. Every counter is compared with the model.
+   * - ``tt_admission_set_burst_host``
+     - The rounds of ``tt_admission_set_burst`` with the TT frames sent by the
+       host input to port 2 and the BE frames on the links. The host input can
+       hold a first beat while the cycle position is not valid, so host frames
+       arrive only ahead of a burst and after its last set, and each must give
+       the same verdict for any arrival up to 200 ns after its aim.
+   * - ``bank_after_set``
+     - The bank of frames after the time base moves back within the retire
+       interval, with a 25,000 ns cycle. Three BE streams, from port 0, port 1
+       and the host, go to other ports in each bank. Four TT streams from port
+       2 to port 3 have the windows 2,000 to 5,000 and 8,000 to 9,500 ns in
+       bank 0 and 8,000 to 9,500 and 19,000 to 20,500 ns in bank 1, with the
+       same entries in both banks. A commit to bank 1 is followed 1,500 ns into
+       its boundary cycle by a ``TIME_SET`` to 1,200 ns into the cycle two
+       before it. A commit back to bank 0 is followed 1,500 ns into its
+       boundary cycle by a ``CYCLE_LEN`` write that puts the time about
+       1,200 ns into the cycle before it. Frames of a cycle before the boundary
+       must take the retired bank until ``since`` leaves the boundary cycle,
+       taken as 9,426 core cycles after the first cycle at the boundary, and
+       the active bank from then on, as the bank rules under Epoch state give.
+       The specification does not give that cycle exactly, so frames keep
+       1.2 us from it. Each frame's port mask or ``TT_WINDOW`` verdict must be
+       the one of its bank, and the admitted TT frames must be sent by the
+       entries of their admission cycle. Every counter is compared with the
+       model.
 
 Unit testbenches and proofs
 ---------------------------

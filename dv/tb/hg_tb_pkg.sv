@@ -33,6 +33,7 @@ package hg_tb_pkg;
   typedef class hg_link_tests;
   typedef class hg_short_cycle_tests;
   typedef class hg_arrival_tests;
+  typedef class hg_set_burst_tests;
   `include "hg_tb_tests.svh"
   `include "hg_tb_underrun.svh"
   `include "hg_tb_mgmt_cases.svh"
@@ -59,4 +60,5 @@ package hg_tb_pkg;
   `include "hg_tb_link_tests.svh"
   `include "hg_tb_short_cycle_tests.svh"
   `include "hg_tb_arrival_tests.svh"
+  `include "hg_tb_set_burst_tests.svh"
 endpackage

@@ -2371,6 +2371,10 @@ class hg_test_runner;
         hg_arrival_tests arrival = new(tests);
         arrival.run(name);
       end
+      "tt_admission_set_burst", "tt_admission_set_burst_host", "bank_after_set": begin
+        hg_set_burst_tests bursts = new(tests);
+        bursts.run(name);
+      end
       default: tb_error($sformatf("unknown test %s", name));
     endcase
     report(name, tests);

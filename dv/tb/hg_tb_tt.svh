@@ -69,8 +69,10 @@ class hg_tt_model;
   int              active_bank;
   bit              synced                                     = 1'b1;
 
-  // boundary cycles of the commits that activate, each flipping the bank
+  // boundary cycles of the commits that activate, each flipping the bank, and those whose
+  // since has left the boundary 16,384 ns after the activation, which flip every cycle
   longint          activations     [       $];
+  bit              released[int];
 
   // dispatcher position, the next entry to handle on each port
   bit              running;
@@ -159,8 +161,15 @@ class hg_tt_model;
 
   function int bank_of(longint cycle);
     int bank = active_bank;
-    foreach (activations[i]) if (cycle >= activations[i]) bank = 1 - bank;
+    foreach (activations[i]) if (cycle >= activations[i] || released.exists(i)) bank = 1 - bank;
     return bank;
+  endfunction
+
+  // the retire interval of an activation is over, so cycles before its boundary take the
+  // active bank too
+  function void release_since(int index, real now_ns);
+    advance_all(now_ns);
+    released[index] = 1'b1;
   endfunction
 
   // the bank of a frame that arrives at ns, the active one while stopped
@@ -277,6 +286,7 @@ class hg_tt_model;
     active_bank = bank_of(cycle_of(at_ns));
     model.active_bank = active_bank;
     activations.delete();
+    released.delete();
     running = 1'b0;
     stop_ns = at_ns;
   endfunction
