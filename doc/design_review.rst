@@ -1091,3 +1091,58 @@ and medium for a missed budget or target.
        hierarchical path, and a RAM of one tile row has its tile address
        tied to zero.
      - ``make lint`` and ``make elab`` pass on both builds.
+   * - R7-29
+     - The repair R7-24 lost frames. Every ingress port held a start word
+       back while ``cycle_valid`` was clear, and the time base clears it for
+       up to 80 core cycles after each step, set or ``CYCLE_LEN`` change and
+       starts again with every further one. With ``SYNC_ENABLE`` 0, the
+       schedule stopped and BE frames of 60 to 300 bytes with short gaps on
+       every XGMII port, 300 ``TIME_SET_HI`` writes one every 2 core cycles
+       (1,040 ns) or 37 writes 44 core cycles apart (2,755 ns) kept the
+       position invalid throughout. The 64-word receive FIFOs filled, and
+       each port of the two-port configuration counted one ``TRUNCATED`` and
+       5 or 14 ``RX_DROPPED`` frames that never left. The production
+       configuration lost frames in the same way, and the host input was
+       held back through ``tready`` as well.
+     - high
+     - No start word waits for the position. The stamp conversion marks an
+       arrival converted on an invalid position (``cycle_valid`` of the
+       arrival clear), and ``hg_arrival_cycle`` works out its cycle fields
+       once the position is valid, as the current position less the
+       continuous time since the arrival, borrowing one cluster cycle per
+       core cycle. The arrival is thus placed in the timeline of the latest
+       step, set or length change, as with the hold. Only two consumers wait
+       for it, behind the receive FIFO and the per-frame queues. The end
+       record of a TT frame (status OK and a hit on a valid TT record) waits
+       in the ingress port, and the lookup waits only while the bank depends
+       on the cycle, which needs a pending commit or a held ``since``. The
+       epoch state gains ``since_held``, driven by the commit controller, and
+       the bank rule compares ``since`` only while it is held, because
+       outside a retire interval it trails the cycle number of the time bus,
+       which means nothing while the position is invalid. The bank stored
+       with a frame is the one sent with its lookup. The rules are stated
+       under Steps, sets and cycle length changes and Epoch state.
+     - Assertions ``tt_position_valid`` in the policer (no window check or
+       admission cycle on an unknown position), ``a_bank_position_valid`` in
+       the lookup unit (a bank other than ``active`` only from a valid
+       position), ``a_placed_only_open`` and ``a_placed_only_tt`` at the two
+       consumers, ``a_placed_in_cycle`` and ``a_request_held`` in
+       ``hg_arrival_cycle``, and ``a_commit_retire_held`` and
+       ``a_commit_since_held`` in the commit controller, proved by
+       ``make formal-reconfig-prove`` (``formal-reconfig-cover`` passes).
+       Top-level tests ``time_set_burst`` and ``cycle_len_burst`` cover the
+       failing case, and their figures are still to be entered.
+       ``tt_admission_after_set`` gives 263 frames sent by the entries of
+       their admission cycle and 48 ``TT_WINDOW``, as with the hold, and in
+       it 140 TT end records waited for their position (counted with a print
+       added to a copy of the tree). No test run reached the wait of the
+       lookup. ``host_arrival_stamps``, ``tt_window_edges``,
+       ``tt_window_wrap``, ``step_guard``, ``cycle_timing``, ``timestamps``,
+       ``arrival_rx_reset``, ``reconfig_target``, ``reconfig_races``,
+       ``schedule_start``, ``forwarding``, ``line_rate_64``,
+       ``policing_edges`` and ``host_min_size`` pass. Unit testbenches
+       ``unit-policer``, ``unit-reconfig`` (which checks ``since_held`` after
+       an activation and after the retire interval), ``unit-mac``,
+       ``unit-dispatch``, ``unit-buffer``, ``unit-classifier`` and
+       ``unit-counters`` pass. ``make lint`` and ``make elab`` pass. The
+       ingress port was not synthesized again.

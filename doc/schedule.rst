@@ -260,6 +260,27 @@ cycle of the entries that follow. They stay in their slots until an entry of
 their cycle sends them, and meanwhile further frames of the stream may find the
 slot full.
 
+The cycle position of a frame is the cluster cycle number and the ns within the
+cycle of its arrival time. The ingress port takes it from the time base when it
+converts the frame's start stamp, about ten core cycles after the start word
+has left the receive FIFO. A frame converted while the position is invalid is
+received and stored like any other, and its position is worked out once the
+time base has a valid position again. It is the current position less the
+continuous time since the arrival, so a step, set or cycle length change made
+after the arrival places the arrival in the new timeline, as for a frame
+converted after it. Once the time base's position is valid, the ingress port
+places its waiting frames one at a time, in about five core cycles each plus one
+core cycle for every cluster cycle that the arrival lies behind the current one.
+
+Only two decisions wait for the position, and they wait behind the receive
+FIFO. The end record of a TT frame stays in the ingress port until the position
+is known, because admission checks the window and stores the admission cycle
+from it. BE and RC frames never wait for it. The epoch of a frame depends on
+its cycle only while a commit is pending or ``since_held`` is set, and only
+then does the lookup of a frame converted on an invalid position wait for the
+position (see Epoch state). An ingress port keeps its frames in order, so the
+frames behind a waiting one wait as well.
+
 Stopped and unsynchronized operation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -346,6 +367,8 @@ cycle.
      - The active bank.
    * - ``since``
      - First cluster cycle of the active bank.
+   * - ``since_held``
+     - ``since`` holds the boundary cycle of the last activation.
    * - ``pending``
      - A commit has passed its commit point and not yet activated.
    * - ``pending_cycle``
@@ -356,21 +379,24 @@ The bank of cluster cycle c is:
 1. ``active`` while the schedule is stopped;
 2. the shadow bank when ``pending`` is set and c is not before
    ``pending_cycle``;
-3. the shadow bank when c is before ``since``;
+3. the shadow bank when ``since_held`` is set and c is before ``since``;
 4. ``active`` otherwise.
 
 Cycle numbers are compared as signed 32-bit differences. The activation
 changes the fields so that the bank of every cycle stays the same, and only
 the commit point changes it, for the cycles from the boundary on. The
 controller holds ``since`` at the boundary cycle for 9,421 core cycles
-(16,384 ns) after an activation and otherwise keeps it 2^30 cycles behind the
-current cycle number, which keeps the signed comparison far from its wrap.
+(16,384 ns) after an activation, with ``since_held`` set, and otherwise keeps
+it 2^30 cycles behind the current cycle number with ``since_held`` clear.
 
 A frame's epoch selects the stream record used by the lookup and by admission
 and the BE rate bucket, and it is stored with the frame. It is the bank of the
 cluster cycle of the frame's arrival time (its admission cycle). The ingress
-port decides it from the epoch state when the frame's start has passed the
-receive FIFO, at most 0.5 us after the arrival. The state keeps the bank of
+port decides it from the epoch state when it converts the frame's start stamp,
+at most 0.5 us after the arrival. When the cycle position is invalid at that
+point and a commit is pending or ``since_held`` is set, the port decides it from
+the epoch state of the core cycle in which the position of the arrival is known
+(see Steps, sets and cycle length changes). The state keeps the bank of
 every cycle unchanged from the commit point to 16,384 ns after the activation,
 so a frame that arrives in cycle P - 1 and reaches the ingress port after the
 boundary still takes the old bank, and a frame that arrives in cycle P takes

@@ -206,6 +206,7 @@ package hg_pkg;
   typedef struct packed {
     hg_ns_t        ns;
     hg_ns_t        continuous_ns;
+    logic          cycle_valid;
     hg_cycle_num_t cycle_num;
     hg_cycle_ns_t  cycle_ns;
   } hg_arrival_t;
@@ -430,6 +431,7 @@ package hg_pkg;
     logic          running;
     logic          active;
     hg_cycle_num_t since_cycle;
+    logic          since_held;
     logic          pending;
     hg_cycle_num_t pending_cycle;
   } hg_epoch_t;

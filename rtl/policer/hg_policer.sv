@@ -511,5 +511,9 @@ module hg_policer
              tt_enq_rsp_valid_i |-> response_fill_q != fill_t'(DEPTH))
   `HG_ASSERT(forward_has_cells, clk_i, rst_ni, desc_wr_valid_o |-> head.chain.cells != '0)
   `HG_ASSERT(ports_in_range, clk_i, rst_ni, s1_valid_q |-> 32'(s1_rec_q.port) < HG_PORTS)
+  // the window check and the admission cycle take the arrival's position
+  `HG_ASSERT_IMPLIES(tt_position_valid, clk_i, rst_ni,
+                     s1_valid_q && s1_rec_q.status == HG_RX_OK && s1_rec_q.hit && !s1_invalid
+                     && s1_tt, s1_rec_q.arrival.cycle_valid)
 
 endmodule

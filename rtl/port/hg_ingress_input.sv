@@ -13,7 +13,6 @@ module hg_ingress_input
 
     input logic    init_done_i,
     input logic    obs_valid_i,
-    input logic    cycle_valid_i,
     input hg_vid_t default_vid_i,
 
     input  logic        in_valid_i,
@@ -83,16 +82,13 @@ module hg_ingress_input
 
   // A start word is held back while the frame before it is still open (it is
   // closed as truncated first), while the frame queues or the two sync slots
-  // are full, while the domain observation is invalid, which lasts a few
-  // cycles after a time jump, and while the time base recomputes the cycle
-  // position. That takes up to 80 core cycles after a step, a set or a new
-  // cycle length, about 22 receive words of the 64 that the receive FIFO holds.
+  // are full, and while the domain observation is invalid, which lasts a few
+  // cycles after a time jump.
   always_comb begin
     in_ready_o = init_done_i && in_active_i && !flush_q && staging_room_i
                  && ((in_frame_q && header_sent_q) || request_room_i);
     if (in_valid_i && in_word_i.sof) begin
-      if (in_frame_q || !frame_room_i || sync_slots_full_i || !cycle_valid_i
-          || (!IS_HOST && !obs_valid_i)) begin
+      if (in_frame_q || !frame_room_i || sync_slots_full_i || (!IS_HOST && !obs_valid_i)) begin
         in_ready_o = 1'b0;
       end
     end

@@ -167,6 +167,7 @@ module hg_commit_ctrl
     // since trails far behind outside a retire interval
     if (retire_q == '0) begin
       epoch_d.since_cycle = cycle_num_q - HG_SINCE_TRAIL;
+      epoch_d.since_held  = 1'b0;
     end
 
     // a busy commit leaves the one in progress alone, whose own outcome in
@@ -241,6 +242,7 @@ module hg_commit_ctrl
           activate            = 1'b1;
           epoch_d.active      = !epoch_q.active;
           epoch_d.since_cycle = target_q;
+          epoch_d.since_held  = 1'b1;
           epoch_d.pending     = 1'b0;
           retire_d            = RETIRE_W'(HG_RETIRE_CYCLES);
         end
@@ -268,6 +270,8 @@ module hg_commit_ctrl
       epoch_d.active  = control_active_bank_i;
       epoch_d.pending = 1'b0;
       retire_d        = '0;
+      // also when the stop meets an activation
+      epoch_d.since_held = 1'b0;
     end
   end
 
@@ -375,6 +379,9 @@ module hg_commit_ctrl
   `HG_INVARIANT(a_commit_shadow_quiet, clk_i, rst_ni,
                 !(state_q == COMMIT_ARMED || state_q == COMMIT_PENDING) || !shadow_touched)
   `HG_INVARIANT(a_commit_retire_running, clk_i, rst_ni, epoch_q.running || retire_q == '0)
+  `HG_INVARIANT(a_commit_retire_held, clk_i, rst_ni, retire_q == '0 || epoch_q.since_held)
+  `HG_INVARIANT(a_commit_since_held, clk_i, rst_ni,
+                !epoch_q.since_held || epoch_q.since_cycle == activated_cycle_q)
   `HG_INVARIANT(a_commit_armed_after_retire, clk_i, rst_ni,
                 !(state_q == COMMIT_ARMED || state_q == COMMIT_PENDING) || retire_q == '0)
   `HG_INVARIANT(a_commit_retired_unvalidated, clk_i, rst_ni,

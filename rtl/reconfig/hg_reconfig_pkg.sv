@@ -79,7 +79,7 @@ package hg_reconfig_pkg;
       return epoch.active;
     end else if (epoch.pending && !from_pending[HG_CYCLE_NUM_W-1]) begin
       return !epoch.active;
-    end else if (from_since[HG_CYCLE_NUM_W-1]) begin
+    end else if (epoch.since_held && from_since[HG_CYCLE_NUM_W-1]) begin
       return !epoch.active;
     end
     return epoch.active;

@@ -63,6 +63,7 @@ module hg_stamp_to_time
   word_t                       continuous_age_q;
   hg_ns_t                      now_q                [LATENCY-1];
   hg_ns_t                      continuous_q         [LATENCY-1];
+  logic                        cycle_valid_q        [LATENCY-1];
   hg_cycle_num_t               cycle_num_q          [LATENCY-1];
   hg_cycle_ns_t                cycle_ns_q           [LATENCY-1];
   hg_cycle_ns_t                cycle_len_q          [LATENCY-1];
@@ -107,22 +108,24 @@ module hg_stamp_to_time
         age_q            <= timebus_i.now.ns[WORD_W-1:0] - obs_i.ns[WORD_W-1:0];
         continuous_age_q <= '0;
       end
-      now_q[0]        <= timebus_i.now.ns;
-      continuous_q[0] <= timebus_i.continuous_ns;
-      cycle_num_q[0]  <= timebus_i.cycle_num;
-      cycle_ns_q[0]   <= timebus_i.cycle_ns;
-      cycle_len_q[0]  <= timebus_i.cycle_len_ns;
+      now_q[0]         <= timebus_i.now.ns;
+      continuous_q[0]  <= timebus_i.continuous_ns;
+      cycle_valid_q[0] <= timebus_i.cycle_valid;
+      cycle_num_q[0]   <= timebus_i.cycle_num;
+      cycle_ns_q[0]    <= timebus_i.cycle_ns;
+      cycle_len_q[0]   <= timebus_i.cycle_len_ns;
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int stage = 1; stage < int'(LATENCY) - 1; stage++) begin
       if (valid_q[stage-1]) begin
-        now_q[stage]        <= now_q[stage-1];
-        continuous_q[stage] <= continuous_q[stage-1];
-        cycle_num_q[stage]  <= cycle_num_q[stage-1];
-        cycle_ns_q[stage]   <= cycle_ns_q[stage-1];
-        cycle_len_q[stage]  <= cycle_len_q[stage-1];
+        now_q[stage]         <= now_q[stage-1];
+        continuous_q[stage]  <= continuous_q[stage-1];
+        cycle_valid_q[stage] <= cycle_valid_q[stage-1];
+        cycle_num_q[stage]   <= cycle_num_q[stage-1];
+        cycle_ns_q[stage]    <= cycle_ns_q[stage-1];
+        cycle_len_q[stage]   <= cycle_len_q[stage-1];
       end
     end
   end
@@ -231,7 +234,8 @@ module hg_stamp_to_time
       arrival_q.continuous_ns <= {
         continuous_q[7][HG_NS_W-1:WORD_W] - word_t'(continuous_borrow_q), continuous_low_q
       };
-      if (cycle_len_q[7] == '0) begin
+      arrival_q.cycle_valid <= cycle_valid_q[7];
+      if (cycle_len_q[7] == '0 || !cycle_valid_q[7]) begin
         arrival_q.cycle_num <= '0;
         arrival_q.cycle_ns  <= '0;
       end else if (cycle_difference_q[WORD_W]) begin
@@ -248,11 +252,10 @@ module hg_stamp_to_time
   assign arrival_o = arrival_q;
 
   `HG_ASSERT(a_obs_valid, clk_i, rst_ni, valid_i && !IS_HOST |-> obs_i.valid)
-  `HG_ASSERT(a_cycle_fields_valid, clk_i, rst_ni, valid_i |-> timebus_i.cycle_valid)
   // one borrowed cycle must be enough, so the arrival is less than a cluster
   // cycle older than the start of the current one
-  `HG_ASSERT(
-      a_single_borrow, clk_i, rst_ni,
-      valid_q[7] && cycle_len_q[7] != '0 |-> !cycle_difference_q[WORD_W] || !borrowed[WORD_W])
+  `HG_ASSERT(a_single_borrow, clk_i, rst_ni,
+             valid_q[7] && cycle_valid_q[7] && cycle_len_q[7] != '0
+             |-> !cycle_difference_q[WORD_W] || !borrowed[WORD_W])
 
 endmodule

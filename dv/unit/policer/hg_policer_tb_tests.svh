@@ -68,6 +68,7 @@ class bench;
     frame.rec.chain.head        = hg_cell_t'(frame.id);
     frame.rec.chain.tail        = hg_cell_t'($urandom);
     frame.rec.chain.cells       = hg_cell_count_t'(cells);
+    frame.rec.arrival.cycle_valid = 1'b1;
     frame.rec.arrival.cycle_num = $urandom;
     frame.rec.arrival.cycle_ns  = hg_cycle_ns_t'($urandom_range(999_999));
     if (record.tclass == HG_TC_TT && record.window_close >= record.window_open) begin

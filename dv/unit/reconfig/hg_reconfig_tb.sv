@@ -677,7 +677,10 @@ module hg_reconfig_tb
     end
     read_reg(ActivatedCycle, value);
     expect_value("activated cycle", 32'(value == 32'(epoch[0].since_cycle)), 1);
+    expect_value("since held while retiring", 32'(epoch[0].since_held), 1);
     wait_retire();
+    repeat (4) @(posedge clk);
+    expect_value("since released after retiring", 32'(epoch[0].since_held), 0);
     read_reg(SchedStatus, value);
     expect_value("old bank writable after retiring", 32'(value[9:8]), 1);
 
