@@ -72,35 +72,61 @@ module hg_rc_policer
   address_t        frame_stream_q;
   logic            frame_fresh_q;
   logic            frame_override_q;
+  logic            frame_updated_q;
   state_t          frame_state_q;
+  state_t          frame_update_q;
+  logic            frame_from_ram;
+  state_t          frame_held;
   state_t          frame_state;
   logic     [31:0] arrival_q;
   logic     [31:0] arrival_jitter_q;
   logic     [31:0] arrival_interval_q;
   logic     [31:0] interval_q;
 
-  assign frame_state = (frame_fresh_q && !frame_override_q) ? ram_read_data : frame_state_q;
+  assign frame_from_ram = frame_fresh_q && !frame_override_q;
+  assign frame_held     = frame_updated_q ? frame_update_q : frame_state_q;
+  assign frame_state    = frame_from_ram ? ram_read_data : frame_held;
 
-  // compare and both sums side by side
-  logic          early;
-  logic          behind;
-  logic   [31:0] next_plus_interval;
-  state_t        frame_update;
+  // policing of one state word
+  typedef struct packed {
+    logic   conform;
+    state_t update;
+  } verdict_t;
 
-  assign early              = $signed(arrival_jitter_q - frame_state.next) < 0;
-  assign behind             = $signed(arrival_q - frame_state.next) < 0;
-  assign next_plus_interval = frame_state.next + interval_q;
+  function automatic verdict_t police(state_t state, logic [31:0] arrival,
+                                      logic [31:0] arrival_jitter,
+                                      logic [31:0] arrival_interval, logic [31:0] interval);
+    logic     early;
+    logic     behind;
+    verdict_t verdict;
 
-  assign conform_o          = frame_state.idle || !early;
+    early  = $signed(arrival_jitter - state.next) < 0;
+    behind = $signed(arrival - state.next) < 0;
 
-  always_comb begin
-    frame_update.idle = 1'b0;
-    if (frame_state.idle || !behind) begin
-      frame_update.next = arrival_interval_q;
+    verdict.conform     = state.idle || !early;
+    verdict.update.idle = 1'b0;
+    if (state.idle || !behind) begin
+      verdict.update.next = arrival_interval;
     end else begin
-      frame_update.next = next_plus_interval;
+      verdict.update.next = state.next + interval;
     end
-  end
+    return verdict;
+  endfunction
+
+  // The RAM word arrives late in the cycle, so it is policed apart from the
+  // held copy and the source is selected after the arithmetic.
+  verdict_t ram_verdict;
+  verdict_t held_verdict;
+  verdict_t verdict;
+  state_t   frame_update;
+
+  assign ram_verdict = police(ram_read_data, arrival_q, arrival_jitter_q, arrival_interval_q,
+                              interval_q);
+  assign held_verdict = police(frame_held, arrival_q, arrival_jitter_q, arrival_interval_q,
+                               interval_q);
+  assign verdict      = frame_from_ram ? ram_verdict : held_verdict;
+  assign conform_o    = verdict.conform;
+  assign frame_update = verdict.update;
 
   // sweep
   sweep_state_e                     sweep_state_q;
@@ -112,6 +138,8 @@ module hg_rc_policer
   logic         [              3:0] sweep_wait_q;
   logic                             init_done_q;
   logic                             sweep_write;
+  logic                             sweep_due;
+  state_t                           sweep_word;
   logic                             sweep_read;
   logic                             sweep_advance;
   logic         [31-IDLE_AGE_BIT:0] age;
@@ -161,19 +189,18 @@ module hg_rc_policer
     endcase
   end
 
+  // the sweep writes in these states unless a frame update takes the port
+  assign sweep_due = (sweep_state_q == SWEEP_INIT)
+                  || (sweep_state_q == SWEEP_WRITE && !sweep_dirty_q);
+  assign sweep_word = (sweep_state_q == SWEEP_INIT) ? '{idle: 1'b1, next: '0} : sweep_data_q;
+
   // frame accesses win both ports and the sweep takes the cycles they leave
   always_comb begin
     ram_read          = read_valid_i || sweep_read;
     ram_read_address  = read_valid_i ? address_t'(read_stream_i) : sweep_stream_q;
     ram_write         = update_i || sweep_write;
     ram_write_address = update_i ? frame_stream_q : sweep_stream_q;
-    if (update_i) begin
-      ram_write_data = frame_update;
-    end else if (sweep_state_q == SWEEP_INIT) begin
-      ram_write_data = '{idle: 1'b1, next: '0};
-    end else begin
-      ram_write_data = sweep_data_q;
-    end
+    ram_write_data    = update_i ? frame_update : sweep_word;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -215,9 +242,11 @@ module hg_rc_policer
   assign init_done_o    = init_done_q;
   assign sweep_urgent_o = (sweep_wait_q == 4'(URGENT_WAIT));
 
-  // the frame keeps its own copy of the state and follows every write to its
+  // The frame keeps its own copy of the state and follows every write to its
   // stream, because the RAM output is lost to the next read and a same-cycle
-  // write returns the old word
+  // write returns the old word. A frame update joins the copy a cycle later,
+  // through frame_update_q and frame_updated_q, to keep the late update_i off
+  // the load select of frame_state_q, which follows only the sweep's writes.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       frame_fresh_q    <= 1'b0;
@@ -225,21 +254,24 @@ module hg_rc_policer
     end else begin
       frame_fresh_q <= read_valid_i;
       if (read_valid_i) begin
-        frame_override_q <= ram_write && (ram_write_address == address_t'(read_stream_i));
+        frame_override_q <= update_i ? (frame_stream_q == address_t'(read_stream_i))
+                                     : (sweep_write && sweep_stream_q == address_t'(read_stream_i));
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
+    frame_updated_q <= update_i;
+    frame_update_q  <= frame_update;
     if (read_valid_i) begin
       frame_stream_q     <= address_t'(read_stream_i);
-      frame_state_q      <= ram_write_data;
+      frame_state_q      <= sweep_word;
       arrival_q          <= read_arrival_i;
       arrival_jitter_q   <= read_arrival_i + read_jitter_i;
       arrival_interval_q <= read_arrival_i + read_interval_i;
       interval_q         <= read_interval_i;
-    end else if (ram_write && ram_write_address == frame_stream_q) begin
-      frame_state_q <= ram_write_data;
+    end else if (sweep_due && sweep_stream_q == frame_stream_q) begin
+      frame_state_q <= sweep_word;
     end else begin
       frame_state_q <= frame_state;
     end
