@@ -91,5 +91,13 @@ ifeq ($(UNIT),hg_classifier)
 export DETAIL_PLACEMENT_ARGS = -max_displacement {2000 400}
 endif
 
+# Global routing of hg_queue_manager ends with one overflowed edge beside its
+# register files after the extra iterations, so it hands that edge to the
+# detailed router, whose result the layout check still requires to be clean.
+ifeq ($(UNIT),hg_queue_manager)
+export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 -verbose \
+  -allow_congestion
+endif
+
 # end on a violation count rather than iterate on stubborn tiles
 export DETAILED_ROUTE_END_ITERATION = 30
