@@ -1,6 +1,6 @@
 localparam real BurstLeadNs = 2000.0;
 localparam real BurstTailNs = 3000.0;
-localparam int BurstBackToBack = 300;
+localparam int BurstBackToBackWrites = 300;
 localparam int BurstFiledWrites = 37;
 localparam int BurstFiledSpacing = 44;
 localparam int BurstSpanCycles = 1584;
@@ -294,7 +294,7 @@ class hg_burst_tests;
     env.predicting = 1'b0;
     env.keep_captures = 1'b1;
 
-    burst_round(address, name, BurstBackToBack, 0);
+    burst_round(address, name, BurstBackToBackWrites, 0);
     burst_round(address, name, BurstFiledWrites, BurstFiledSpacing);
     burst_round(address, name, BurstSpanCycles / spacing + 1, spacing);
 
