@@ -51,6 +51,7 @@ module hg_ingress_lookup
   typedef struct packed {
     logic        known;
     logic        bank;
+    logic [31:0] ns;
     logic [31:0] continuous_ns;
   } bank_entry_t;
 
@@ -93,6 +94,7 @@ module hg_ingress_lookup
   logic          bank_valid_q;
   bank_terms_t   bank_terms_q;
   logic          arrival_placed_q;
+  logic [31:0]   arrival_ns_q;
   logic [31:0]   arrival_continuous_q;
   bank_entry_t   bank_entry;
 
@@ -117,6 +119,7 @@ module hg_ingress_lookup
       bank_terms_q.after_pending <= !from_pending[HG_CYCLE_NUM_W-1];
       bank_terms_q.before_since  <= from_since[HG_CYCLE_NUM_W-1];
       arrival_placed_q           <= arrival.cycle_valid;
+      arrival_ns_q               <= arrival.ns[31:0];
       arrival_continuous_q       <= arrival.continuous_ns[31:0];
     end
   end
@@ -127,6 +130,7 @@ module hg_ingress_lookup
     bank_entry.known = arrival_placed_q || !bank_terms_q.running
                        || !(bank_terms_q.pending || bank_terms_q.since_held);
     bank_entry.bank = choose_bank(bank_terms_q);
+    bank_entry.ns = arrival_ns_q;
     bank_entry.continuous_ns = arrival_continuous_q;
   end
 
@@ -185,6 +189,7 @@ module hg_ingress_lookup
       .rst_ni         (rst_ni),
       .timebus_i      (timebus_i),
       .request_i      (place_request),
+      .ns_i           (lookup_entry.ns),
       .continuous_ns_i(lookup_entry.continuous_ns),
       .done_o         (place_done),
       .cycle_num_o    (place_num),

@@ -385,6 +385,7 @@ module hg_ingress_port
       .rst_ni         (rst_ni),
       .timebus_i      (timebus_i),
       .request_i      (tt_unplaced && !placed_q),
+      .ns_i           (frame_arrival.ns[31:0]),
       .continuous_ns_i(frame_arrival.continuous_ns[31:0]),
       .done_o         (place_done),
       .cycle_num_o    (place_num),

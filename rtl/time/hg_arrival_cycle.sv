@@ -7,13 +7,14 @@ module hg_arrival_cycle
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    // only the cycle fields and the low word of continuous time are used
+    // only the cycle fields and the low words of both times are used
     /* verilator lint_off UNUSEDSIGNAL */
     input hg_timebus_t timebus_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // held until done, with the arrival's continuous time
+    // held until done, with the arrival's times
     input logic        request_i,
+    input logic [31:0] ns_i,
     input logic [31:0] continuous_ns_i,
 
     output logic          done_o,
@@ -29,9 +30,10 @@ module hg_arrival_cycle
   typedef logic [WORD_W-1:0] word_t;
   typedef logic signed [SPAN_W-1:0] span_t;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     PLACE_IDLE,
     PLACE_AGE,
+    PLACE_CHOOSE,
     PLACE_OFFSET,
     PLACE_BORROW
   } place_e;
@@ -39,7 +41,10 @@ module hg_arrival_cycle
   place_e        state_q;
   word_t         now_q;
   word_t         arrival_q;
+  word_t         continuous_now_q;
+  word_t         continuous_arrival_q;
   word_t         age_q;
+  word_t         continuous_age_q;
   hg_cycle_num_t num_q;
   hg_cycle_ns_t  ns_q;
   hg_cycle_ns_t  len_q;
@@ -54,7 +59,8 @@ module hg_arrival_cycle
     end else begin
       unique case (state_q)
         PLACE_IDLE:   if (request_i && timebus_i.cycle_valid) state_q <= PLACE_AGE;
-        PLACE_AGE:    state_q <= PLACE_OFFSET;
+        PLACE_AGE:    state_q <= PLACE_CHOOSE;
+        PLACE_CHOOSE: state_q <= PLACE_OFFSET;
         PLACE_OFFSET: state_q <= PLACE_BORROW;
         PLACE_BORROW: if (done) state_q <= PLACE_IDLE;
         default:      state_q <= PLACE_IDLE;
@@ -64,17 +70,34 @@ module hg_arrival_cycle
 
   // The position of the arrival is the current one less the continuous time
   // since the arrival, so a step or set after the arrival moves it into the
-  // new timeline. One cluster cycle is borrowed per core cycle.
+  // new timeline. The two times differ in their fraction of a ns, so the age
+  // in synchronized time is taken where both ages agree within 1 ns, which
+  // keeps an arrival right at a cycle start in its own cycle. One cluster
+  // cycle is borrowed per core cycle.
+  word_t age_gap;
+
+  assign age_gap = age_q - continuous_age_q + 1'b1;
+
   always_ff @(posedge clk_i) begin
     unique case (state_q)
       PLACE_IDLE: begin
-        now_q     <= timebus_i.continuous_ns[WORD_W-1:0];
-        arrival_q <= continuous_ns_i;
-        num_q     <= timebus_i.cycle_num;
-        ns_q      <= timebus_i.cycle_ns;
-        len_q     <= timebus_i.cycle_len_ns;
+        now_q                <= timebus_i.now.ns[WORD_W-1:0];
+        arrival_q            <= ns_i;
+        continuous_now_q     <= timebus_i.continuous_ns[WORD_W-1:0];
+        continuous_arrival_q <= continuous_ns_i;
+        num_q                <= timebus_i.cycle_num;
+        ns_q                 <= timebus_i.cycle_ns;
+        len_q                <= timebus_i.cycle_len_ns;
       end
-      PLACE_AGE: age_q <= now_q - arrival_q;
+      PLACE_AGE: begin
+        age_q            <= now_q - arrival_q;
+        continuous_age_q <= continuous_now_q - continuous_arrival_q;
+      end
+      PLACE_CHOOSE: begin
+        if (age_gap > 32'd2) begin
+          age_q <= continuous_age_q;
+        end
+      end
       PLACE_OFFSET: begin
         offset_q <= span_t'(ns_q) - span_t'(age_q);
         if (len_q == '0) begin
