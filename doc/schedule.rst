@@ -266,11 +266,13 @@ converts the frame's start stamp, about ten core cycles after the start word
 has left the receive FIFO. A frame converted while the position is invalid is
 received and stored like any other, and its position is worked out once the
 time base has a valid position again. It is the current position less the
-continuous time since the arrival, so a step, set or cycle length change made
-after the arrival places the arrival in the new timeline, as for a frame
-converted after it. Once the time base's position is valid, the ingress port
-places its waiting frames one at a time, in about five core cycles each plus one
-core cycle for every cluster cycle that the arrival lies behind the current one.
+time since the arrival. That time is taken in continuous time when a step, set
+or cycle length change was made after the conversion, which places the arrival
+in the new timeline as for a frame converted after it, and otherwise in
+synchronized time, so that an arrival at the start of a cycle stays in that
+cycle. Once the time base's position is valid, the ingress port places its
+waiting frames one at a time, in about six core cycles each plus one core cycle
+for every cluster cycle that the arrival lies behind the current one.
 
 Only two decisions wait for the position, and they wait behind the receive
 FIFO. The end record of a TT frame stays in the ingress port until the position
