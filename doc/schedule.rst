@@ -266,8 +266,8 @@ converts the frame's start stamp, about ten core cycles after the start word
 has left the receive FIFO. A frame converted while the position is invalid is
 received and stored like any other, and its position is worked out once the
 time base has a valid position again. It is the current position less the
-time since the arrival. That time is taken in continuous time when a step, set
-or cycle length change was made after the conversion, which places the arrival
+time since the arrival. That time is taken in continuous time when a step or
+set of more than 1 ns was made after the conversion, which places the arrival
 in the new timeline as for a frame converted after it, and otherwise in
 synchronized time, so that an arrival at the start of a cycle stays in that
 cycle. Once the time base's position is valid, the ingress port places its
