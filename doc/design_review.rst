@@ -1111,7 +1111,11 @@ and medium for a missed budget or target.
        once the position is valid, as the current position less the
        continuous time since the arrival, borrowing one cluster cycle per
        core cycle. The arrival is thus placed in the timeline of the latest
-       step, set or length change, as with the hold. Only two consumers wait
+       step, set or length change, as with the hold. Where the ages in
+       continuous and synchronized time agree within 1 ns, no step came
+       between, and the synchronized age is taken, because the two times
+       differ in their fraction of a ns and an arrival at a cycle start
+       would otherwise fall 1 ns into the cycle before. Only two consumers wait
        for it, behind the receive FIFO and the per-frame queues. The end
        record of a TT frame (status OK and a hit on a valid TT record) waits
        in the ingress port, and the lookup waits only while the bank depends
@@ -1130,13 +1134,26 @@ and medium for a missed budget or target.
        ``hg_arrival_cycle``, and ``a_commit_retire_held`` and
        ``a_commit_since_held`` in the commit controller, proved by
        ``make formal-reconfig-prove`` (``formal-reconfig-cover`` passes).
-       Top-level tests ``time_set_burst`` and ``cycle_len_burst`` cover the
-       failing case, and their figures are still to be entered.
+       Top-level tests ``time_set_burst`` and ``cycle_len_burst`` drive the
+       failing case on every MAC port and the host port, with bursts back to
+       back, 44 core cycles apart and 34 apart. Without the fix they lost 289
+       of 1,479 and 283 of 1,465 frames (29 to 39 ``RX_DROPPED`` and 1 to 3
+       ``TRUNCATED`` per MAC port), and with it 0 of 1,662 and 0 of 1,634.
+       ``tt_admission_set_burst`` (12 rounds of ``TIME_SET_HI`` bursts under
+       line-rate BE traffic, 630 TT frames from the links) sent 271 of the
+       307 frames inside their windows without the fix, with 32
+       ``TRUNCATED`` and 237 ``RX_DROPPED``, and sends all 307 with it, 323
+       counted as ``TT_WINDOW`` and no receive error.
+       ``tt_admission_set_burst_host`` sends all 32 host TT frames inside
+       their windows and loses no link frame (317 ``RX_DROPPED`` without the
+       fix), and ``bank_after_set`` checks 31 frames against the bank rules
+       after a set and a ``CYCLE_LEN`` write within 16,384 ns of an
+       activation. With the continuous age alone, ``policing_wrap_short_cut``
+       counted its host TT frame at the wrap as ``TT_WINDOW``.
        ``tt_admission_after_set`` gives 263 frames sent by the entries of
        their admission cycle and 48 ``TT_WINDOW``, as with the hold, and in
        it 140 TT end records waited for their position (counted with a print
-       added to a copy of the tree). No test run reached the wait of the
-       lookup. ``host_arrival_stamps``, ``tt_window_edges``,
+       added to a copy of the tree). ``host_arrival_stamps``, ``tt_window_edges``,
        ``tt_window_wrap``, ``step_guard``, ``cycle_timing``, ``timestamps``,
        ``arrival_rx_reset``, ``reconfig_target``, ``reconfig_races``,
        ``schedule_start``, ``forwarding``, ``line_rate_64``,
@@ -1165,16 +1182,38 @@ and medium for a missed budget or target.
        read of the address being written still returns the old word. The
        simulations of the silicon build read a behavioral model of the gate,
        and the gate-level simulation reads the library's own model.
-     - ``make synth``: setup ___ ps. ``make synth-unit UNIT=hg_policer``
-       keeps its 32 clock gates and gives 36,162 cells and 13,704 um2, with
-       +211.2 ps of setup at the slow corner on the read-modify-write of the
-       RC state RAM, from the read data of one row into the write data of
-       another, and +21.1 ps of hold at the fast corner. The clock gating
-       checks at the gate enables meet setup by +708.9 ps and hold by
-       +117.1 ps. On the sources with the copy the same target gives +68.0 ps
-       of setup (from ``eof_valid_i`` to ``eof_ready_o``, now +318.9 ps) and
-       +279.1 ps on the same read-modify-write. The read word now reaches
-       the policer arithmetic 32.3 ps earlier, but the rest of that path, as
-       synthesis maps it, is 100.2 ps longer. ``make test-macros`` passes its
-       four tests with assertion ``a_rd_data_held`` in both wrappers, and
-       ``make lint`` and ``make elab`` pass on both builds.
+     - ``make synth`` with only this change: setup -23.9 ps at the slow
+       corner (total -2,546.8 ps), 1,227,995 cells with 1,435 clock gates,
+       on the RC policer's read-modify-write (R7-31), and no TT slot RAM
+       path among the failing ones. ``make synth-unit UNIT=hg_policer``
+       keeps its 32 clock gates, whose enables meet the clock gating checks
+       by +708.9 ps of setup and +117.1 ps of hold. ``make pnr-unit`` passes
+       ``hg_mac`` (4 gates), ``hg_reconfig`` (16) and ``hg_queue_manager``
+       (10) with the gated trees built by clock tree synthesis.
+       ``make test-macros`` passes its four tests with assertion
+       ``a_rd_data_held`` in both wrappers, and ``make lint`` and
+       ``make elab`` pass on both builds.
+   * - R7-31
+     - With the clock gates of R7-30 the whole design still missed setup by
+       23.9 ps, on the read-modify-write of the RC policer's state RAM. The
+       path ran from ``rdata_out`` of one row through the frame's
+       fresh/held select, the 32-bit early compare, ``conform_o`` and
+       ``rc_update`` into ``update_i``, which selected the write address and
+       data and loaded the frame's copy, 133 loads that pre-placement
+       buffering turned into a chain of ten buffers (about 440 ps).
+     - medium
+     - The early and behind compares and the next plus interval sum are
+       evaluated on the RAM word and on the frame's copy apart, and the
+       source is selected after the arithmetic. A frame update joins the
+       frame's copy a cycle later through its own register, so the copy no
+       longer loads on ``update_i``, and the override of a new frame is found
+       from the frame and sweep addresses. The behaviour is unchanged cycle
+       for cycle.
+     - A miter of the old and new ``hg_rc_policer`` with flop RAMs at 2, 4
+       and 16 streams, in the environment of ``hg_policer``, passed by
+       k-induction outside the repository. ``make synth-unit
+       UNIT=hg_policer``: +354.6 ps on the read-modify-write, against
+       +211.2 ps before. ``make synth``: setup ___ ps. ``unit-policer``
+       (20 cases), ``rc_policing``, ``policing_edges``,
+       ``policing_wrap_short_cut``, ``admission_limits``, ``be_rate`` and
+       ``forwarding`` pass, and mutants M24 and M25 are killed.
