@@ -41,12 +41,12 @@ typedef enum int {
 } hg_landing_e;
 
 typedef enum int {
-  BurstBackToBack,
-  BurstSpaced40,
-  BurstSpaced60,
-  BurstSpaced150,
-  BurstSpaced600,
-  BurstGroups
+  ShapeBackToBack,
+  ShapeSpaced40,
+  ShapeSpaced60,
+  ShapeSpaced150,
+  ShapeSpaced600,
+  ShapeGroups
 } hg_burst_shape_e;
 
 // one synchronized timeline: the time that the time base holds in a core cycle
@@ -301,12 +301,12 @@ class hg_set_burst_tests extends hg_arrival_tests;
   function void shape_gaps(hg_burst_shape_e shape, ref int gaps[$]);
     gaps.delete();
     case (shape)
-      BurstBackToBack: repeat (32) gaps.push_back(spacing_min);
-      BurstSpaced40: repeat (16) gaps.push_back(40);
-      BurstSpaced60: repeat (16) gaps.push_back(60);
-      BurstSpaced150: repeat (6) gaps.push_back(150);
-      BurstSpaced600: repeat (4) gaps.push_back(600);
-      BurstGroups:
+      ShapeBackToBack: repeat (32) gaps.push_back(spacing_min);
+      ShapeSpaced40: repeat (16) gaps.push_back(40);
+      ShapeSpaced60: repeat (16) gaps.push_back(60);
+      ShapeSpaced150: repeat (6) gaps.push_back(150);
+      ShapeSpaced600: repeat (4) gaps.push_back(600);
+      ShapeGroups:
       for (int i = 0; i < 12; i++) gaps.push_back(i % 4 == 0 ? 300 : spacing_min);
     endcase
     gaps[0] = 0;
@@ -526,10 +526,10 @@ class hg_set_burst_tests extends hg_arrival_tests;
     hg_landing_e landings[12] = '{LandEdge, LandInside, LandBefore, LandNearClose, LandBack,
                                   LandAhead, LandInside, LandBefore, LandHighWord, LandEdge,
                                   LandNearClose, LandBack};
-    hg_burst_shape_e shapes[12] = '{BurstBackToBack, BurstSpaced40, BurstSpaced150,
-                                    BurstSpaced600, BurstBackToBack, BurstGroups,
-                                    BurstSpaced60, BurstSpaced40, BurstSpaced150,
-                                    BurstSpaced60, BurstGroups, BurstSpaced60};
+    hg_burst_shape_e shapes[12] = '{ShapeBackToBack, ShapeSpaced40, ShapeSpaced150,
+                                    ShapeSpaced600, ShapeBackToBack, ShapeGroups,
+                                    ShapeSpaced60, ShapeSpaced40, ShapeSpaced150,
+                                    ShapeSpaced60, ShapeGroups, ShapeSpaced60};
     bit wild[12] = '{0, 1, 0, 0, 1, 0, 0, 1, 0, 0, 0, 0};
     host_source = from_host;
     tt_cases = new(tests);
