@@ -1236,23 +1236,70 @@ own checks.
        cycles apart, six sets 150 apart, four sets 600 apart or three groups
        of four, and in three bursts one set in the middle goes four cycles
        back. TT frames arrive ahead of the burst, 10 to 110 ns after a set
-       inside it and 12 ns to 2.3 us after its last set. The
-       specification does not say in which timeline a frame is judged when a
-       set follows its arrival before the cycle position has been worked out,
-       so the test takes the timeline of the last set before the arrival and
-       that of every later set within 1.5 us of the arrival or of the set
-       before it. A frame is sent only where all of them, 8 ns either side,
-       give the same verdict and admission cycle. Frames inside their window
-       must be sent by the entries of their admission cycle and frames outside
-       it counted as ``TT_WINDOW``. No frame may be counted as ``TT_LATE``,
-       every BE frame must be forwarded and the receive status rows of every
-       link must read zero. Every counter is compared with the model.
+       inside it and 12 ns to 2.3 us after its last set. A frame converted
+       while the cycle position is invalid is judged in the timeline that is
+       current when the position is valid again. The specification bounds
+       the conversion at 0.5 us after the arrival and the invalid position at
+       80 core cycles after a set, and the test allows 20 core cycles more
+       for placing the frames that wait. A frame may therefore be judged in
+       the timeline of the last set before its arrival, in that of every set
+       up to 0.5 us after it, and in that of every further set that follows
+       the one before it within 100 core cycles. A frame is sent only where
+       all of them, 8 ns either side, give the same verdict and admission
+       cycle, and none is within 8 ns of a cycle edge. Frames inside their
+       window must be sent by the entries of their admission cycle and frames
+       outside it counted as ``TT_WINDOW``. No frame may be counted as
+       ``TT_LATE``, every BE frame must be forwarded and the receive status
+       rows of every link must read zero. Every counter is compared with the
+       model.
    * - ``tt_admission_set_burst_host``
      - The rounds of ``tt_admission_set_burst`` with the TT frames sent by the
-       host input to port 2 and the BE frames on the links. The host input can
-       hold a first beat while the cycle position is not valid, so host frames
-       arrive only ahead of a burst and after its last set, and each must give
-       the same verdict for any arrival up to 200 ns after its aim.
+       host input to port 2 and the BE frames on the links. Each host frame
+       must give the same verdict for any arrival up to 200 ns after its aim,
+       because the host input may hold a first beat for reasons of its own.
+   * - ``tt_admission_inside_burst``
+     - TT frames that start inside bursts of ``TIME_SET_HI`` writes whose
+       sets move the time to different places, judged by the rule and bounds
+       of ``tt_admission_set_burst``. The setup is that test's, with ten
+       streams per port in window B and three in window C, 49,600 to
+       49,980 ns, whose entries precede the window and so serve the cycle
+       before their own. In each of nine rounds a burst of groups starts
+       6,000 ns into cycle c. The groups are four sets 40 or 60 core cycles
+       apart, single sets 600 apart, three sets 150 apart, 24 sets back to
+       back and eight sets 60 apart, with 150 to 600 core cycles between
+       groups, and the last round is 300 sets back to back. A group puts the
+       time inside window B of cycle c or c + 1, outside it, four cycles
+       back, more than 2^32 ns on, or 40 to 100 ns before the end of window
+       C. In some groups each set carries on the time of the group's first
+       set, so a frame of window C that arrives early in the group is placed
+       once the position is in cycle c + 1. The last set puts the time inside
+       window B of cycle c, clear of the entries from 30,000 ns on. After
+       each set every port in turn sends a TT frame, from 10 ns after the set
+       to seven eighths of the time to the next one, with at least 500 ns
+       between the TT frames of a port. BE frames fill the links between
+       them, of 60 to 200 bytes, and of 60 bytes with 5-byte gaps in the last
+       round. The frames that start between the first set and 80 core cycles
+       after the last are counted as inside the burst. Frames inside their
+       window must be sent by the entries of their admission cycle in cycle c
+       or c + 1, and frames outside it counted as ``TT_WINDOW``. No frame may
+       be counted as ``TT_LATE``, every BE frame must be forwarded, the
+       receive status rows of every link must read zero, and every counter is
+       compared with the model. After each round the test reports the
+       ``TRUNCATED`` and ``RX_DROPPED`` counts that rose on each link and the
+       admitted TT frames that have not left.
+   * - ``tt_admission_inside_long_burst``
+     - The rounds of ``tt_admission_inside_burst`` with one group of sets 44
+       core cycles apart, so the position stays invalid for the whole burst,
+       each set carrying on the time of the first. The bursts are 37 sets
+       (2,755 ns) from 18,800 ns into the cycle, with BE frames of 60 bytes
+       and 5-byte gaps and then with BE frames of 60 to 200 bytes and the
+       ordinary gaps, and 20 sets (1,454 ns) from 19,400 ns with 60-byte
+       frames and 5-byte gaps. The end record of a TT frame that arrives
+       early in such a burst waits for the position until the burst has
+       ended, and the frames behind it on its link wait as well. Every frame
+       that follows the one before it by 5 bytes or more must still be
+       received (XGMII receive), and the checks are those of
+       ``tt_admission_inside_burst``.
    * - ``bank_after_set``
      - The bank of frames after the time base moves back within the retire
        interval, with a 25,000 ns cycle. Three BE streams, from port 0, port 1

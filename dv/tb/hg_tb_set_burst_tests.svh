@@ -11,13 +11,22 @@ localparam int BurstFirstStream = 800;
 localparam int BurstHostStream = 860;
 localparam int BurstHostEgress = 2;
 
-// a set may be followed by more sets before a frame's cycle position is worked out, so every
-// set within this time of the arrival or of the set before it names a timeline the frame may
-// be judged in
-localparam real BurstChainNs = 1500.0;
+// A frame's start stamp is converted at most 0.5 us after its arrival, and a set leaves the
+// cycle position invalid for up to 80 core cycles. The waiting frames of a port are placed
+// after that, in about five core cycles each, which 20 core cycles cover here.
+localparam real SetConvertNs = 500.0;
+localparam int SetValidCycles = 80;
+localparam int SetPlaceCycles = 20;
 
 // positions this close to a window or cycle edge are not judged
 localparam real BurstEdgeNs = 8.0;
+
+localparam int unsigned InsideOpenC = 49600;
+localparam int unsigned InsideCloseC = 49980;
+localparam int InsideFirstStream = 900;
+localparam int InsideStreamsB = 10;
+localparam int InsideStreamsC = 3;
+localparam real InsideReserveNs = 500.0;
 
 localparam int BankCycleNs = 25000;
 localparam int BankBeFirst = 870;
@@ -61,7 +70,23 @@ typedef struct {
   int      window;
   longint  cycle;
   string   what;
+  bit      in_burst;
+  int      prior;
 } hg_placed_t;
+
+// A group of sets in a burst. Set k puts the time offset + k step ns into the cycle, plus
+// swing ns for odd k and, with follow, the time since the group's first set. The next group
+// starts gap core cycles after the last set.
+typedef struct {
+  int sets;
+  int spacing;
+  int cycle;
+  int offset;
+  int step;
+  int swing;
+  bit follow;
+  int gap;
+} hg_set_group_t;
 
 // a frame of bank_after_set and the outcome that the bank rules give it
 typedef struct {
@@ -146,9 +171,31 @@ class hg_set_burst_tests extends hg_arrival_tests;
   int             judged_inside;
   int             judged_outside;
   real            round_span_max;
+  int             burst_line;
+  realtime        burst_first;
+  realtime        burst_last;
+  int             inside_placed;
+  int             inside_admitted;
+  int             inside_sent;
+  int             inside_window;
+  int             late_admitted;
+  longint         dropped_before[MacPorts][2];
 
-  // per source and round, the B streams taken by frames placed inside the window
+  // frames inside a burst whose verdict the timeline before the burst or that of the first
+  // set past the bounds would change, and admitted frames of window C whose position may be
+  // worked out in the next cycle
+  int             apart_before;
+  int             apart_after;
+  int             late_borrowed;
+
+  // TT streams of each source: kind 0 with window A, then those of window B and of window C
+  int             first_stream = BurstFirstStream;
+  int             streams_b    = BurstStreams - 1;
+  int             streams_c;
+
+  // per source and round, the streams taken by frames placed inside window B or C
   int             taken      [AllPorts];
+  int             taken_late [AllPorts];
   realtime        free_at    [AllPorts];
 
   function new(hg_tests base);
@@ -159,6 +206,8 @@ class hg_set_burst_tests extends hg_arrival_tests;
     case (name)
       "tt_admission_set_burst": run_set_burst(1'b0);
       "tt_admission_set_burst_host": run_set_burst(1'b1);
+      "tt_admission_inside_burst": run_inside_burst('{0, 1, 2, 3, 4, 5, 6, 7, 8});
+      "tt_admission_inside_long_burst": run_inside_burst('{9, 10, 11});
       "bank_after_set": run_bank_after_set();
       default: tb_error($sformatf("unknown set burst test %s", name));
     endcase
@@ -175,34 +224,54 @@ class hg_set_burst_tests extends hg_arrival_tests;
         + (at - edge_at(timelines[line].cycle)) / ctrl_vif.core_period * incr_ns();
   endfunction
 
-  // the timeline of the last set before the arrival and those of the sets chained after it
+  // The timelines that an arrival may be judged in: that of the last set before it, those of
+  // the sets up to the latest conversion of its start stamp, and those of every set that
+  // follows the one before it while the position may still be invalid.
   function void lines_of(realtime at, ref int lines[$]);
     int first = 0;
-    realtime last;
+    realtime chain = real'(SetValidCycles + SetPlaceCycles) * ctrl_vif.core_period;
     lines.delete();
     foreach (timelines[j]) if (edge_at(timelines[j].cycle) <= at) first = j;
     lines.push_back(first);
-    last = at;
     for (int j = first + 1; j < timelines.size(); j++) begin
       realtime rising = edge_at(timelines[j].cycle);
-      if (rising - last > BurstChainNs * 1000.0) break;
+      if (rising > at + SetConvertNs * 1000.0
+          && rising - edge_at(timelines[lines[$]].cycle) > chain)
+        break;
       lines.push_back(j);
-      last = rising;
     end
+  endfunction
+
+  // synchronized time at an instant in the timeline of the last set before it
+  function real ns_before(realtime at);
+    int lines[$];
+    lines_of(at, lines);
+    return ns_in(lines[0], at);
+  endfunction
+
+  function void window_of(int window, output int unsigned open, output int unsigned close);
+    case (window)
+      0: {open, close} = {BurstOpenA, BurstCloseA};
+      1: {open, close} = {BurstOpenB, BurstCloseB};
+      default: {open, close} = {InsideOpenC, InsideCloseC};
+    endcase
   endfunction
 
   // -1 outside the window, else the admission cycle; -2 when a nearby edge decides
   function longint verdict_at(real ns, int window, longint unsigned length);
-    int unsigned open = window == 0 ? BurstOpenA : BurstOpenB;
-    int unsigned close = window == 0 ? BurstCloseA : BurstCloseB;
+    int unsigned open;
+    int unsigned close;
     longint result = -3;
+    longint first_cycle = 0;
+    window_of(window, open, close);
     for (int side = -1; side <= 1; side += 2) begin
       real shifted = ns + real'(side) * BurstEdgeNs;
       longint cycle = longint'($floor(shifted / real'(length)));
       real position = shifted - real'(cycle) * real'(length);
       longint this_one = position >= real'(open) && position <= real'(close) ? cycle : -1;
-      if (result != -3 && result != this_one) return -2;
+      if (result != -3 && (result != this_one || cycle != first_cycle)) return -2;
       result = this_one;
+      first_cycle = cycle;
     end
     return result;
   endfunction
@@ -236,7 +305,12 @@ class hg_set_burst_tests extends hg_arrival_tests;
 
   function int stream_of(int source, int kind);
     if (source == HostPort) return BurstHostStream + kind;
-    return BurstFirstStream + 8 * kind + source;
+    return first_stream + 8 * kind + source;
+  endfunction
+
+  function int window_of_kind(int kind);
+    if (kind == 0) return 0;
+    return kind <= streams_b ? 1 : 2;
   endfunction
 
   // a TT frame due at an instant, sent only when its verdict cannot depend on the timeline
@@ -253,13 +327,20 @@ class hg_set_burst_tests extends hg_arrival_tests;
       return;
     end
     if (window == 0) kind = 0;
-    else if (verdict < 0) kind = 1;
-    else begin
-      if (taken[source] == BurstStreams - 1) begin
+    else if (window == 1 && verdict < 0) kind = 1;
+    else if (window == 2 && verdict < 0) kind = 1 + streams_b;
+    else if (window == 1) begin
+      if (taken[source] == streams_b) begin
         skipped++;
         return;
       end
       kind = 1 + taken[source]++;
+    end else begin
+      if (taken_late[source] == streams_c) begin
+        skipped++;
+        return;
+      end
+      kind = 1 + streams_b + taken_late[source]++;
     end
     length = 60 + $urandom_range(90);
     frame = env.make_frame(stream_mac(stream_of(source, kind)), source, length);
@@ -274,7 +355,16 @@ class hg_set_burst_tests extends hg_arrival_tests;
     entry.window = window;
     entry.cycle = verdict;
     entry.what = what;
+    entry.in_burst = in_burst(due);
+    entry.prior = burst_line - 1;
+    if (entry.in_burst) inside_placed++;
     placed.push_back(entry);
+  endfunction
+
+  // from the first set of the latest burst until the position may be valid after its last
+  function bit in_burst(realtime due);
+    return burst_first > 0.0 && due >= burst_first
+        && due <= burst_last + real'(SetValidCycles) * ctrl_vif.core_period;
   endfunction
 
   static function realtime feed_gap(int length, bit host);
@@ -410,10 +500,7 @@ class hg_set_burst_tests extends hg_arrival_tests;
     longint effects[$];
     real base = real'(cycle) * real'(length);
     real span;
-    foreach (taken[s]) begin
-      taken[s] = 0;
-      free_at[s] = 0.0;
-    end
+    new_round();
     tt_cases.wait_ns(base + 1000.0);
     begin
       string text = $sformatf("round %0d in cycle %0d: %s, %s", rounds_run, cycle, landing.name(),
@@ -432,10 +519,7 @@ class hg_set_burst_tests extends hg_arrival_tests;
     end
     plan_burst(clock.cycle_reaching(64'(longint'(base + start_pos))), gaps, values, addresses,
                words, cycles, effects);
-    foreach (effects[i])
-      timelines.push_back('{cycle: effects[i], value: {values[i], 32'h0}});
-    span = (edge_at(effects[$]) - edge_at(effects[0])) / 1000.0;
-    if (span > round_span_max) round_span_max = span;
+    add_timelines(effects, values);
 
     // frames ahead of the burst, in its sets and after the last one
     if (early) begin
@@ -447,13 +531,10 @@ class hg_set_burst_tests extends hg_arrival_tests;
       place_all(1, at_ns(base + 23000.0), 41.0, "after window B, before a backward burst");
     end
     place_all(1, at_ns(base + start_pos - 700.0), 23.0, "just before the burst");
-    // Frames inside the burst leave room for BE frames, which keep the links near line rate.
-    // Host frames stay out of the burst, because the host input may hold a first beat for as
-    // long as the position is not valid.
-    if (!host_source)
-      for (int i = 0; i + 1 < effects.size(); i++)
-        place_all(1, edge_at(effects[i]) + real'(10 + (i * 13) % 50) * 1000.0, 7.0,
-                  "after a set inside the burst", 600.0);
+    // frames inside the burst leave room for BE frames, which keep the links near line rate
+    for (int i = 0; i + 1 < effects.size(); i++)
+      place_all(1, edge_at(effects[i]) + real'(10 + (i * 13) % 50) * 1000.0, 7.0,
+                "after a set inside the burst", 600.0);
     place_all(1, edge_at(effects[$]) + 12000.0, 11.0, "just after the last set");
     place_all(1, edge_at(effects[$]) + 160000.0, 80.0, "after the last set");
     place_all(1, edge_at(effects[$]) + 1000000.0, 100.0, "1 us after the last set");
@@ -472,14 +553,37 @@ class hg_set_burst_tests extends hg_arrival_tests;
     next_cycle = landed + 1;
   endtask
 
-  // stream A for the frames ahead of the burst and six B streams for those after its sets,
-  // so that every frame admitted in a round has an entry of its own
+  function void new_round();
+    foreach (taken[s]) begin
+      taken[s] = 0;
+      taken_late[s] = 0;
+      free_at[s] = 0.0;
+    end
+    burst_first = 0.0;
+  endfunction
+
+  function void add_timelines(longint effects[$], longint unsigned values[$]);
+    real span;
+    burst_line = timelines.size();
+    foreach (effects[i])
+      timelines.push_back('{cycle: effects[i], value: {values[i], 32'h0}});
+    burst_first = edge_at(effects[0]);
+    burst_last = edge_at(effects[$]);
+    span = (burst_last - burst_first) / 1000.0;
+    if (span > round_span_max) round_span_max = span;
+  endfunction
+
+  // Stream A for the frames ahead of the burst and the B and C streams for those in and after
+  // its sets, so that every frame admitted in a round has an entry of its own. The entries of
+  // the C streams precede their window and serve the cycle before their own.
   task add_streams(int source, int egress, ref int streams[$]);
-    for (int kind = 0; kind < BurstStreams; kind++) begin
+    for (int kind = 0; kind <= streams_b + streams_c; kind++) begin
       int stream = stream_of(source, kind);
-      tt_cases.sched.add_tt_stream(0, stream, 9'(1 << egress), BurstMaxLen,
-                                   kind == 0 ? BurstOpenA : BurstOpenB,
-                                   kind == 0 ? BurstCloseA : BurstCloseB, stream_mac(stream));
+      int unsigned open;
+      int unsigned close;
+      window_of(window_of_kind(kind), open, close);
+      tt_cases.sched.add_tt_stream(0, stream, 9'(1 << egress), BurstMaxLen, open, close,
+                                   stream_mac(stream));
       tt_cases.tt.tables[0][egress].push_back('{offset: BurstFirstEntry + BurstEntryStep * kind,
                                                 stream: stream, next_cycle: 1'b0});
       streams.push_back(stream);
@@ -517,20 +621,8 @@ class hg_set_burst_tests extends hg_arrival_tests;
     valid_low = clock.now() - effect;
   endtask
 
-  task run_set_burst(bit from_host);
-    int streams[$];
-    longint receive_errors;
-    string receive_text;
-    string source_text;
-    longint cycle;
-    hg_landing_e landings[12] = '{LandEdge, LandInside, LandBefore, LandNearClose, LandBack,
-                                  LandAhead, LandInside, LandBefore, LandHighWord, LandEdge,
-                                  LandNearClose, LandBack};
-    hg_burst_shape_e shapes[12] = '{ShapeBackToBack, ShapeSpaced40, ShapeSpaced150,
-                                    ShapeSpaced600, ShapeBackToBack, ShapeGroups,
-                                    ShapeSpaced60, ShapeSpaced40, ShapeSpaced150,
-                                    ShapeSpaced60, ShapeGroups, ShapeSpaced60};
-    bit wild[12] = '{0, 1, 0, 0, 1, 0, 0, 1, 0, 0, 0, 0};
+  // the schedule and the feeds of the rounds, started in the cycle returned
+  task begin_rounds(bit from_host, ref int streams[$], output longint cycle);
     host_source = from_host;
     tt_cases = new(tests);
     tt_cases.setup(BurstCycleNs);
@@ -563,8 +655,10 @@ class hg_set_burst_tests extends hg_arrival_tests;
     cycle = tt_cases.tt.cycle_of(env.model.ns_at($realtime)) + 1;
     tt_cases.sched.start(0, real'(cycle) * real'(BurstCycleNs) + 1000.0);
     cycle += 1;
-    foreach (landings[round]) run_round(cycle, landings[round], shapes[round], wild[round], cycle);
+  endtask
 
+  task end_rounds(int streams[$], longint cycle, output longint receive_errors,
+                  output string receive_text);
     tt_cases.sched.stop(real'(cycle) * real'(BurstCycleNs) + 1000.0);
     foreach (burst_feeds[port]) burst_feeds[port].running = 1'b0;
     tt_cases.stop_feeds();
@@ -572,20 +666,39 @@ class hg_set_burst_tests extends hg_arrival_tests;
     tests.check_link_errors();
     check_placed();
     check_receive(receive_errors, receive_text);
-    source_text = "the links";
-    if (from_host) source_text = "the host";
     if (tt_cases.tt.launched.sum() != admitted_expected() || late_frames() != 0)
       tb_error($sformatf("%0d TT frames sent and %0d counted as TT_LATE, %0d admitted by the model",
                          tt_cases.tt.launched.sum(), late_frames(), admitted_expected()));
+  endtask
+
+  task run_set_burst(bit from_host);
+    int streams[$];
+    longint receive_errors;
+    string receive_text;
+    string source_text;
+    longint cycle;
+    hg_landing_e landings[12] = '{LandEdge, LandInside, LandBefore, LandNearClose, LandBack,
+                                  LandAhead, LandInside, LandBefore, LandHighWord, LandEdge,
+                                  LandNearClose, LandBack};
+    hg_burst_shape_e shapes[12] = '{ShapeBackToBack, ShapeSpaced40, ShapeSpaced150,
+                                    ShapeSpaced600, ShapeBackToBack, ShapeGroups,
+                                    ShapeSpaced60, ShapeSpaced40, ShapeSpaced150,
+                                    ShapeSpaced60, ShapeGroups, ShapeSpaced60};
+    bit wild[12] = '{0, 1, 0, 0, 1, 0, 0, 1, 0, 0, 0, 0};
+    begin_rounds(from_host, streams, cycle);
+    foreach (landings[round]) run_round(cycle, landings[round], shapes[round], wild[round], cycle);
+    end_rounds(streams, cycle, receive_errors, receive_text);
+    source_text = "the links";
+    if (from_host) source_text = "the host";
     tests.results = $sformatf(
         {
           "%0d rounds, %0d TIME_SET_HI writes in one burst each (back to back %0d cycles apart, ",
           "longest burst %.0f ns), STATUS.CYCLE_VALID low about %0d core cycles after one set; ",
           "%0d TT frames from %s, %0d placed inside their window and %0d outside, %0d ",
-          "placements left out where the timeline decides; %0d sent by the entries of their ",
-          "admission cycle, %0d counted as TT_WINDOW; BE frames offered %0d; receive errors ",
-          "on the links %0d (%s), frames the model did not expect %0d; worst start error ",
-          "(frames early/late ns) %s"
+          "placements left out where the timeline decides; %0d of the frames start inside a ",
+          "burst; %0d sent by the entries of their admission cycle, %0d counted as TT_WINDOW; ",
+          "BE frames offered %0d; receive errors on the links %0d (%s), frames the model did ",
+          "not expect %0d; worst start error (frames early/late ns) %s"
         },
         rounds_run,
         set_writes,
@@ -597,6 +710,269 @@ class hg_set_burst_tests extends hg_arrival_tests;
         judged_inside,
         judged_outside,
         skipped,
+        inside_placed,
+        tt_cases.tt.launched.sum(),
+        env.model.count_final(ReasonTtWindow),
+        be_offered(),
+        receive_errors,
+        receive_text,
+        env.model.unexpected,
+        tt_cases.tt.accuracy_text()
+    );
+  endtask
+
+  // tt_admission_inside_burst
+
+  static function hg_set_group_t group(int sets, int spacing, int cycle, int offset, int step,
+                                       int swing, bit follow, int gap);
+    return '{sets: sets, spacing: spacing, cycle: cycle, offset: offset, step: step, swing: swing,
+             follow: follow, gap: gap};
+  endfunction
+
+  // The groups of each round, cycles relative to the round's own, and whether its BE frames
+  // are of 60 bytes with 5-byte gaps. A spacing of 0 is the shortest one of the bus. Every
+  // group keeps the time clear of the entries from 30,000 ns on, and window B is only placed
+  // in the round's cycle and the next, whose entries the round runs through.
+  function void round_groups(int round, ref hg_set_group_t groups[$], output bit dense);
+    int high = int'((64'h1_0000_0000 + 64'(BurstCycleNs) - 1) / 64'(BurstCycleNs)) + 10;
+    groups.delete();
+    dense = round == 8 || round == 9 || round == 11;
+    case (round)
+      0: begin
+        groups.push_back(group(4, 40, 1, 20400, 250, 0, 0, 400));
+        groups.push_back(group(4, 40, 0, 44000, 300, 0, 0, 400));
+        groups.push_back(group(4, 40, -4, 45000, 0, 0, 0, 400));
+        groups.push_back(group(4, 40, 0, 21200, -200, 0, 0, 400));
+        groups.push_back(group(4, 40, 0, 49760, 0, 0, 1, 400));
+        groups.push_back(group(1, 0, 0, 20100, 0, 0, 0, 0));
+      end
+      1: begin
+        groups.push_back(group(1, 0, 0, 20300, 0, 0, 0, 600));
+        groups.push_back(group(1, 0, 0, 17000, 0, 0, 0, 600));
+        groups.push_back(group(1, 0, 0, 21000, 0, 0, 0, 600));
+        groups.push_back(group(1, 0, 0, 23500, 0, 0, 0, 600));
+        groups.push_back(group(1, 0, 1, 20500, 0, 0, 0, 600));
+        groups.push_back(group(1, 0, 0, 16500, 0, 0, 0, 600));
+        groups.push_back(group(1, 0, 0, 49700, 0, 0, 0, 600));
+        groups.push_back(group(1, 0, 0, 20200, 0, 0, 0, 0));
+      end
+      2: begin
+        groups.push_back(group(3, 150, 0, 20300, 0, 400, 1, 150));
+        groups.push_back(group(3, 150, 0, 24000, 0, -1000, 1, 150));
+        groups.push_back(group(3, 150, 1, 20500, 0, 300, 1, 150));
+        groups.push_back(group(3, 150, -4, 45000, 0, 0, 1, 150));
+        groups.push_back(group(3, 150, 0, 21000, 0, -600, 1, 150));
+        groups.push_back(group(1, 0, 0, 20150, 0, 0, 0, 0));
+      end
+      3: begin
+        groups.push_back(group(24, 0, 0, 20300, 0, 0, 0, 400));
+        groups.push_back(group(24, 0, 1, 21300, 0, 0, 0, 400));
+        groups.push_back(group(24, 0, high, 45000, 0, 0, 0, 400));
+        groups.push_back(group(24, 0, 0, 21000, 0, 0, 0, 400));
+        groups.push_back(group(1, 0, 0, 20200, 0, 0, 0, 0));
+      end
+      4: begin
+        groups.push_back(group(8, 60, 0, 20100, 0, 900, 1, 400));
+        groups.push_back(group(8, 60, 0, 24000, 0, -7000, 1, 400));
+        groups.push_back(group(8, 60, 1, 20200, 0, 1000, 1, 400));
+        groups.push_back(group(8, 60, 0, 49650, 0, 0, 1, 400));
+        groups.push_back(group(1, 0, 0, 20250, 0, 0, 0, 0));
+      end
+      5: begin
+        groups.push_back(group(4, 40, 0, 49700, 0, 0, 1, 400));
+        groups.push_back(group(4, 40, 1, 21500, -300, 0, 0, 400));
+        groups.push_back(group(4, 40, 0, 19000, 200, 0, 0, 400));
+        groups.push_back(group(4, 40, 0, 20600, 300, 0, 0, 400));
+        groups.push_back(group(4, 60, high, 45000, 0, 0, 0, 400));
+        groups.push_back(group(1, 0, 0, 21500, 0, 0, 0, 0));
+      end
+      6: begin
+        groups.push_back(group(1, 0, 0, 21800, 0, 0, 0, 600));
+        groups.push_back(group(1, 0, 0, 19900, 0, 0, 0, 600));
+        groups.push_back(group(1, 0, 1, 21000, 0, 0, 0, 600));
+        groups.push_back(group(1, 0, 0, 49650, 0, 0, 0, 600));
+        groups.push_back(group(1, 0, -4, 44000, 0, 0, 0, 600));
+        groups.push_back(group(1, 0, 0, 20800, 0, 0, 0, 600));
+        groups.push_back(group(1, 0, 0, 20050, 0, 0, 0, 0));
+      end
+      7: begin
+        groups.push_back(group(3, 150, 0, 49700, 0, 0, 1, 150));
+        groups.push_back(group(3, 150, 0, 21500, 0, -800, 1, 150));
+        groups.push_back(group(3, 150, 0, 26000, 0, -1000, 1, 150));
+        groups.push_back(group(3, 150, 1, 21200, 0, -500, 1, 150));
+        groups.push_back(group(1, 0, 0, 20300, 0, 0, 0, 0));
+      end
+      8: groups.push_back(group(300, 0, 0, 21500, 0, 0, 0, 0));
+
+      // one long group, which keeps the position invalid until its last set
+      9, 10: groups.push_back(group(37, 44, 0, 18800, 0, 0, 1, 0));
+      11: groups.push_back(group(20, 44, 0, 19400, 0, 0, 1, 0));
+      default: tb_error($sformatf("no round %0d", round));
+    endcase
+  endfunction
+
+  // the HI write gaps of a burst of groups, in core cycles, and the value of each set
+  function void plan_groups(longint cycle, hg_set_group_t groups[$], ref int gaps[$],
+                            ref longint unsigned values[$]);
+    longint unsigned length = tt_cases.tt.cycle_len;
+    int gap = 0;
+    gaps.delete();
+    values.delete();
+    foreach (groups[g]) begin
+      int spacing = groups[g].spacing > 0 ? groups[g].spacing : spacing_min;
+      longint first = (cycle + longint'(groups[g].cycle)) * longint'(length)
+          + longint'(groups[g].offset);
+      for (int k = 0; k < groups[g].sets; k++) begin
+        longint value = first + longint'(groups[g].step) * k;
+        if (k % 2 == 1) value += longint'(groups[g].swing);
+        if (groups[g].follow) value += longint'($floor(real'(k * spacing) * incr_ns()));
+        gaps.push_back(k == 0 ? gap : spacing);
+        values.push_back(64'(value));
+      end
+      gap = groups[g].gap;
+    end
+    gaps[0] = 0;
+  endfunction
+
+  // BE frames of 60 bytes with 5-byte gaps behind the TT frames that wait for the position
+  function void dense_load(bit on);
+    foreach (burst_feeds[port]) begin
+      burst_feeds[port].be_min = 60;
+      burst_feeds[port].be_max = on ? 60 : 200;
+      env.drivers[port].shortest_gaps = on;
+    end
+  endfunction
+
+  // a frame of window C where every timeline admits it there, else one of window B
+  function void place_either(int source, realtime due, string what);
+    int window = streams_c > 0 && judge_spread(due, 2, 1'b0) >= 0 ? 2 : 1;
+    place(source, window, due, what, InsideReserveNs);
+  endfunction
+
+  // One round in cluster cycle c: a burst of groups of TIME_SET_HI writes from 6,000 ns into
+  // the cycle, TT frames from every port after each set, and the cycles c and c + 1 run
+  // through their entries.
+  task inside_round(longint cycle, int round, output longint next_cycle);
+    longint unsigned length = tt_cases.tt.cycle_len;
+    real base = real'(cycle) * real'(length);
+    hg_set_group_t groups[$];
+    int gaps[$];
+    longint unsigned values[$];
+    bit [15:0] addresses[$];
+    bit [31:0] words[$];
+    longint cycles[$];
+    longint effects[$];
+    longint unsigned target;
+    int first_placed = placed.size();
+    bit dense;
+    new_round();
+    round_groups(round, groups, dense);
+    tt_cases.wait_ns(base + 1000.0);
+    tb_info($sformatf("round %0d in cycle %0d: %0d groups of sets", round, cycle, groups.size()));
+    dense_load(dense);
+    be_load(1'b1);
+    plan_groups(cycle, groups, gaps, values);
+    plan_burst(clock.cycle_reaching(64'(longint'(base + 6000.0))), gaps, values, addresses, words,
+               cycles, effects);
+    add_timelines(effects, values);
+
+    // each port in turn a little later after each set
+    place_all(1, at_ns(base + 5300.0), 23.0, "just before the burst");
+    foreach (effects[i]) begin
+      realtime rising = edge_at(effects[i]);
+      realtime interval = i + 1 < effects.size() ? edge_at(effects[i+1]) - rising : 2000000.0;
+      for (int k = 0; k < MacPorts; k++) begin
+        realtime due = rising + 10000.0 + real'(k) * interval / 8.0
+            + real'((13 * i + 5 * k) % 7) * 1000.0;
+        place_either((i + k) % MacPorts, due,
+                     i + 1 < effects.size() ? "after a set inside the burst" : "after the last set");
+      end
+    end
+
+    tt_cases.wait_ns(base + 4500.0);
+    write_burst(addresses, words, cycles, effects, values);
+
+    target = values[$];
+    tt_cases.wait_ns(real'(target) + 300.0);
+    tt_cases.tt.seek(real'(target) + 150.0);
+    tt_cases.wait_ns(real'(target) + 3000.0);
+    be_load(1'b0);
+    tt_cases.wait_ns(real'(cycle + 1) * real'(length) + 35000.0);
+    round_losses(round, first_placed);
+    rounds_run++;
+    next_cycle = cycle + 2;
+  endtask
+
+  // the receive drops of a round by port, and its admitted TT frames that have not left
+  task round_losses(int round, int first_placed);
+    int reasons[2] = '{ReasonTruncated, ReasonRxDropped};
+    string text = "";
+    for (int i = first_placed; i < placed.size(); i++) begin
+      hg_expect outcome = null;
+      if (placed[i].cycle < 0) continue;
+      foreach (env.model.expects[k]) if (env.model.expects[k].frame == placed[i].frame) outcome = env.model.expects[k];
+      if (outcome != null && outcome.delivered != 0) continue;
+      text = {text, $sformatf(", port %0d %.0f ns", outcome == null ? -1 : outcome.ingress,
+                              (placed[i].frame.start_time - burst_first) / 1000.0)};
+    end
+    if (text != "")
+      tb_info($sformatf("round %0d: admitted TT frames not sent, by port and start after the first set%s",
+                        round, text));
+    for (int port = 0; port < MacPorts; port++) begin
+      longint dropped[2];
+      foreach (reasons[r]) begin
+        hg_counter_t counter;
+        env.api.read_counter(0, 16 * port + reasons[r], counter);
+        dropped[r] = longint'(counter.frames);
+      end
+      if (dropped != dropped_before[port])
+        tb_info($sformatf("round %0d: port %0d counted TRUNCATED %0d and RX_DROPPED %0d more", round,
+                          port, dropped[0] - dropped_before[port][0],
+                          dropped[1] - dropped_before[port][1]));
+      dropped_before[port] = dropped;
+    end
+  endtask
+
+  task run_inside_burst(int rounds[$]);
+    int streams[$];
+    longint receive_errors;
+    string receive_text;
+    longint cycle;
+    first_stream = InsideFirstStream;
+    streams_b = InsideStreamsB;
+    streams_c = InsideStreamsC;
+    begin_rounds(1'b0, streams, cycle);
+    foreach (rounds[i]) inside_round(cycle, rounds[i], cycle);
+    end_rounds(streams, cycle, receive_errors, receive_text);
+    tests.results = $sformatf(
+        {
+          "%0d rounds, %0d TIME_SET_HI writes (back to back %0d cycles apart, longest burst ",
+          "%.0f ns), STATUS.CYCLE_VALID low about %0d core cycles after one set; %0d TT frames ",
+          "from the links, %0d of them starting inside a burst, %0d placements left out where ",
+          "the timeline decides; inside a burst %0d admitted (%0d of them in window C at the ",
+          "end of the cycle) and %0d of them sent by the entries of their admission cycle, %0d ",
+          "counted as TT_WINDOW; in the timeline before the burst %0d of them would get ",
+          "another verdict, in that of the first set past the bounds %0d, and %0d of window C ",
+          "would be placed from the next cycle if the position became valid 80 core cycles ",
+          "after their last set; all frames %0d sent, %0d TT_WINDOW; BE frames offered ",
+          "%0d; receive errors on the links %0d (%s), frames the model did not expect %0d; worst ",
+          "start error (frames early/late ns) %s"
+        },
+        rounds_run,
+        set_writes,
+        spacing_min,
+        round_span_max,
+        valid_low,
+        placed.size(),
+        inside_placed,
+        skipped,
+        inside_admitted,
+        late_admitted,
+        inside_sent,
+        inside_window,
+        apart_before,
+        apart_after,
+        late_borrowed,
         tt_cases.tt.launched.sum(),
         env.model.count_final(ReasonTtWindow),
         be_offered(),
@@ -652,7 +1028,7 @@ class hg_set_burst_tests extends hg_arrival_tests;
       verdict = judge(at, entry.window);
       if (verdict == -2) begin
         tb_error($sformatf("%s: %s arrived at %.1f ns where the timeline decides its verdict",
-                           entry.what, entry.frame.describe(), ns_in(0, at)));
+                           entry.what, entry.frame.describe(), ns_before(at)));
         continue;
       end
       if (verdict != entry.cycle)
@@ -666,10 +1042,33 @@ class hg_set_burst_tests extends hg_arrival_tests;
       expected = verdict < 0 ? ReasonTtWindow : ReasonForwarded;
       if (verdict < 0) judged_outside++;
       else judged_inside++;
+      if (entry.in_burst && verdict >= 0) inside_admitted++;
+      if (entry.in_burst && verdict >= 0 && entry.window == 2) late_admitted++;
+      if (entry.in_burst) count_apart(entry, at, verdict);
+      if (entry.in_burst && verdict >= 0 && outcome.delivered != 0) inside_sent++;
+      if (entry.in_burst && outcome.final_reason == ReasonTtWindow) inside_window++;
       if (!outcome.allowed[expected])
         tb_error($sformatf("%s: the model allows 0x%04x for %s, placed for reason %0d", entry.what,
                            outcome.allowed, entry.frame.describe(), expected));
     end
+  endfunction
+
+  function void count_apart(hg_placed_t entry, realtime at, longint verdict);
+    longint unsigned length = tt_cases.tt.cycle_len;
+    int lines[$];
+    realtime valid_at;
+    longint earlier;
+    longint later = verdict;
+    lines_of(at, lines);
+    earlier = verdict_at(ns_in(entry.prior, at), entry.window, length);
+    if (lines[$] + 1 < timelines.size())
+      later = verdict_at(ns_in(lines[$] + 1, at), entry.window, length);
+    if (earlier != verdict && earlier != -2) apart_before++;
+    if (later != verdict && later != -2) apart_after++;
+    valid_at = edge_at(timelines[lines[$]].cycle + SetValidCycles);
+    if (entry.window == 2 && verdict >= 0
+        && longint'($floor(ns_in(lines[$], valid_at) / real'(length))) > verdict)
+      late_borrowed++;
   endfunction
 
   // bank_after_set

@@ -2375,7 +2375,8 @@ class hg_test_runner;
         hg_burst_tests bursts = new(tests);
         bursts.run(name);
       end
-      "tt_admission_set_burst", "tt_admission_set_burst_host", "bank_after_set": begin
+      "tt_admission_set_burst", "tt_admission_set_burst_host", "tt_admission_inside_burst",
+      "tt_admission_inside_long_burst", "bank_after_set": begin
         hg_set_burst_tests bursts = new(tests);
         bursts.run(name);
       end
