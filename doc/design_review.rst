@@ -1153,7 +1153,12 @@ and medium for a missed budget or target.
        ``tt_admission_after_set`` gives 263 frames sent by the entries of
        their admission cycle and 48 ``TT_WINDOW``, as with the hold, and in
        it 140 TT end records waited for their position (counted with a print
-       added to a copy of the tree). ``host_arrival_stamps``, ``tt_window_edges``,
+       added to a copy of the tree). ``make coverage`` runs every line of the
+       lookup's wait and of ``hg_arrival_cycle`` but the branch for a zero
+       cycle length and the default state. ``tt_admission_inside_burst``
+       sends all 224 frames admitted inside bursts by the entries of their
+       admission cycle, and ``tt_admission_inside_long_burst`` still loses
+       frames (known issue). ``host_arrival_stamps``, ``tt_window_edges``,
        ``tt_window_wrap``, ``step_guard``, ``cycle_timing``, ``timestamps``,
        ``arrival_rx_reset``, ``reconfig_target``, ``reconfig_races``,
        ``schedule_start``, ``forwarding``, ``line_rate_64``,
@@ -1213,7 +1218,10 @@ and medium for a missed budget or target.
        and 16 streams, in the environment of ``hg_policer``, passed by
        k-induction outside the repository. ``make synth-unit
        UNIT=hg_policer``: +354.6 ps on the read-modify-write, against
-       +211.2 ps before. ``make synth``: setup ___ ps. ``unit-policer``
+       +211.2 ps before. ``make synth`` on the final sources does not
+       confirm it: setup -111.5 ps on the same path, which synthesis of the
+       whole design maps through two ripple carry chains, against -23.9 ps
+       before this change and R7-29, so the path remains open. ``unit-policer``
        (20 cases), ``rc_policing``, ``policing_edges``,
        ``policing_wrap_short_cut``, ``admission_limits``, ``be_rate`` and
        ``forwarding`` pass, and mutants M24 and M25 are killed.

@@ -127,26 +127,26 @@ same for the whole run.
 
 | Target | What it does | Wall time in `make ci` | CPU time |
 |---|---|---|---|
-| `make lint` | Verilator `-Wall` and slang on `hg_top`, in the flop build and in the silicon build (`HG_RAM_MACROS`, with the register file models) | 1:40 | 1:01 |
-| `make elab` | Yosys reads the design and rejects latches, loops and bad nets, in the flop build and in the silicon build (the register files as black boxes) | 3:23 | 2:30 |
+| `make lint` | Verilator `-Wall` and slang on `hg_top`, in the flop build and in the silicon build (`HG_RAM_MACROS`, with the register file models) | 1:36 | 0:51 |
+| `make elab` | Yosys reads the design and rejects latches, loops and bad nets, in the flop build and in the silicon build (the register files as black boxes) | 2:01 | 1:39 |
 | `make test` | Unit testbenches, every top-level test and the macro tests | in `make ci` taken from the coverage run and `make test-macros` | |
-| `make test-macros` | Four top-level tests on the silicon build (`HG_RAM_MACROS` with the register file models), in `build/test_macros` | 22:38 | 18:34 |
-| `make coverage` | Line and branch coverage of `rtl/` over every test, and the test plan's cover points; in `make ci` also the test verdicts | 57:11 | 157:08 |
-| `make formal` | SymbiYosys proofs, 17 tasks | 0:02 to 10:41 per task | 24:30 in all |
-| `make mutants` | Planted one-line faults, each run against its test | 33:36 | 32:33 |
+| `make test-macros` | Four top-level tests on the silicon build (`HG_RAM_MACROS` with the register file models), in `build/test_macros` | 10:42 | 11:15 |
+| `make coverage` | Line and branch coverage of `rtl/` over every test, and the test plan's cover points; in `make ci` also the test verdicts | 33:33 | 112:03 |
+| `make formal` | SymbiYosys proofs, 17 tasks | 0:01 to 5:08 per task | 17:21 in all |
+| `make mutants` | Planted one-line faults, each run against its test | 20:20 | 20:31 |
 | `make test-long` | The long throughput runs, outside CI | | about 17 and 8 minutes |
 | `make synth`, `make synth-unit UNIT=<unit>`, `make pnr`, `make gl-synth`, `make gl` (`make gl-reset` and `make gl-forwarding`), `make gl-rtl` | Synthesis and timing, layout and gate-level tests (see `syn/README.md`) | outside CI | |
 
 The times are from `bash .ci/run` with an empty `HOME` and `CI_JOBS=6` on
-the final sources, on an 8-core machine that also ran a whole-design
-synthesis, two layouts, a gate-level synthesis and unit syntheses, so more
-jobs ran than there were cores. `bash .ci/run` took 57:20 of wall time, and
-`make ci` took 57:12 and 236.3 CPU minutes (user and system). It ran 82
-top-level tests and 15 unit testbench configurations, and the four macro
-tests. On two cores (`taskset -c 0,1`, `CI_JOBS=2`) with the Debian packages
-already installed, `bash .ci/run` took 53:25 of wall time on older sources,
-when `make ci` took 105.8 CPU minutes. It was not run on two cores again
-(see Known issues).
+the final sources, on an 8-core machine that also ran a layout, so more jobs
+ran than there were cores. `bash .ci/run` took 33:37 of wall time, and
+`make ci` took 33:34 and 163.7 CPU minutes (user and system). It ran 89
+top-level tests, one of them a listed known failure
+(`tt_admission_inside_long_burst`), 15 unit testbench configurations and
+the four macro tests. On two cores (`taskset -c 0,1`, `CI_JOBS=2`) with the
+Debian packages already installed, `bash .ci/run` took 53:25 of wall time on
+older sources, when `make ci` took 105.8 CPU minutes. It was not run on two
+cores again (see Known issues).
 
 ## Measured results
 
@@ -166,16 +166,18 @@ corner. Targets are the requirements'.
 | Best-effort loss at full load for at least 1 ms per permutation, random 64 to 1,518-byte and 64 and 9,216-byte frames | none lost | 0 of 86,087 and 0 of 12,951 frames lost, peak occupancy 265 and 2,209 cells (`FREE_CELLS_MIN`) | `make test-long` |
 | 64-byte frames on all eight ports | line rate | 14.869 to 14.879 Mframes/s per port, none lost | `make test-line_rate_64` |
 | 69-byte frames on all eight ports | line rate | 14.032 to 14.046 Mframes/s per port, none lost | `make test-line_rate_69` |
+| BE frames of 60 to 300 bytes on every port through bursts of 300, 37 and 47 `TIME_SET_HI` or `CYCLE_LEN` writes 2 to 44 core cycles apart | every frame received and forwarded | 0 of 1,662 and 0 of 1,634 frames lost, no receive error counted | `make test-time_set_burst`, `make test-cycle_len_burst` |
+| TT frames from the links through 12 rounds of `TIME_SET_HI` bursts under line-rate BE traffic, schedule running | admitted in their window by the cycle position in the new time, and sent by the entry of their admission cycle | 314 of 314 admitted frames sent on time, 359 counted `TT_WINDOW`, 0 receive errors | `make test-tt_admission_set_burst` |
 | Ingress timestamp error, links drifting by ppm | within 5.2 ns | +0.79 to +3.08 ns | `make test-timestamps` |
 | Residence time added to forwarded sync frames under load, time set while queued | within 6.4 ns | worst 2.78 ns | `make test-sync_residence` |
 | Arrival time of host frames offered back to back, in the correction field of forwarded sync frames and in `ARRIVAL_LO/HI` | within 1 ns of the first beat's handshake edge | worst -0.96 ns over 156 sync frames, -0.91 ns over 32 reads | `make test-host_arrival_stamps` |
-| Core clock, post-synthesis, per unit | 575 MHz | all twelve units synthesized alone meet setup at the slow corner, least slack +42.8 ps (`hg_sync`), `hg_time_base` and `hg_sync` on older sources; table in `syn/README.md` | `make synth-unit UNIT=...` |
+| Core clock, post-synthesis, per unit | 575 MHz | all twelve units synthesized alone meet setup at the slow corner, least slack +42.8 ps (`hg_sync`), on sources before the clock-gated RAM read ports; table in `syn/README.md` | `make synth-unit UNIT=...` |
 | Planted one-line faults caught | 30, at most two waived | 43 rows: 39 killed, 2 proved equivalent (M07 by eqy, M05 at its outputs by a miter), 2 waived | `make mutants` |
-| RTL lines and branches run by all tests, and the test plan's cover points | 90% of lines and of branches, every cover point | 99.1% of lines, 98.0% of branches, 45 of 45 cover points | `make coverage` |
+| RTL lines and branches run by all tests, and the test plan's cover points | 90% of lines and of branches, every cover point | 99.3% of lines, 98.0% of branches, 45 of 45 cover points | `make coverage` |
 
 Proofs from `make formal` (SymbiYosys), each at the reduced size given in
 its `.sby` file, one make target per task (`make formal-<task>`). Every task
-passed in the last `make ci`. The longest took 10:41 of wall time (`formal-overlap-invariants`):
+passed in the last `make ci`. The longest took 5:08 of wall time (`formal-overlap-invariants`):
 
 | Property | Result |
 |---|---|
@@ -191,29 +193,31 @@ Each property also runs as concurrent SVA in every top-level test
 
 Synthesis, layout and gate-level results per unit, each with its make
 target, are tabulated in `syn/README.md`. Every unit of `hg_top`
-synthesized alone at production size meets setup at the slow corner after
-pre-placement buffering, with the least slack in `hg_sync` (+42.8 ps), and
-hold fails only at flops of `hg_mac` that drive its output ports directly
-(-25.5 ps, with ideal clocks). The whole design, on the sources before the
-defect repairs R7-23 to R7-28, fails setup by 11.7 ps (see Sign-off).
+synthesized alone at production size met setup at the slow corner after
+pre-placement buffering, on sources before the clock-gated RAM read ports,
+with the least slack in `hg_sync` (+42.8 ps), and hold failed only at flops
+of `hg_mac` that drive its output ports directly (-25.5 ps, with ideal
+clocks). The whole design on the final sources fails setup by 111.5 ps (see
+Sign-off).
 
 ## Sign-off
 
 The design is not signed off for release 1.0. The whole design fails setup
-at the slow corner by 11.7 ps on the sources before the latest repairs, the layouts of
-`hg_policer`, `hg_classifier` and `hg_mgmt` fail after two attempts each,
-`hg_buffer_manager` has had one layout attempt, and five passing layouts ran
-on older sources.
+at the slow corner by 111.5 ps on the final sources, the layouts of
+`hg_policer`, `hg_classifier` and `hg_mgmt` failed after two attempts each,
+`hg_buffer_manager` has had one layout attempt, and `hg_egress_lane` was not
+laid out again after its RAM wrappers changed.
 
 | Step | Result | Make target |
 |---|---|---|
-| Whole design synthesized and timed at full size | fails, on the sources before the repairs R7-23 to R7-28: 1,224,631 cells, 2,571 register files, 843,460 um2, setup -11.7 ps at the slow corner (total -410.6 ps) on the read-modify-write of the RC policer's state RAM, which meets setup in `hg_policer` alone; hold -25.5 ps at the fast corner with ideal clocks. It has not been synthesized on the current sources. | `make synth` |
-| Units synthesized alone at full size | all twelve meet setup at the slow corner, the least slack +42.8 ps (`hg_sync`); hold fails only at the output port flops of `hg_mac` (-25.5 ps). `hg_mac`, `hg_reconfig`, `hg_ingress_port`, `hg_policer`, `hg_classifier`, `hg_egress_lane`, `hg_queue_port`, `hg_mgmt`, `hg_buffer_manager` and `hg_queue_manager` were synthesized on the current sources, the others on older sources (table in `syn/README.md`) | `make synth-unit UNIT=...` |
-| Layout on the current sources | `hg_scrubber`, `hg_host_port`, `hg_mac` and `hg_time_base` pass: every net routed, 0 router DRC violations, no negative setup or hold slack at either corner | `make pnr-unit UNIT=...` |
-| Layout on older sources | `hg_reconfig`, `hg_ingress_port`, `hg_sync`, `hg_egress_lane` (1,024 dispatch entries) and `hg_queue_manager` (512 cells, 64 streams, two ports) passed, and each must be laid out again | `make pnr-unit UNIT=...` |
-| Layout of `hg_policer`, `hg_classifier` and `hg_mgmt` (64 streams) | fail after two attempts each: the detailed routing of `hg_policer` and `hg_mgmt` did not fit in the machine's 23 GB, and the placement of `hg_classifier` left cells unplaced among its 232 register files | `make pnr-unit UNIT=...` |
-| Layout of `hg_buffer_manager` at 512 cells | one attempt, stopped in global routing; its failing path after clock tree synthesis has since been registered | `make pnr-unit UNIT=hg_buffer_manager` |
-| Reduced netlist started from X in Icarus leaves reset with every control output known | passes, `READY` at core cycle 542, on the netlist of the current sources with register file models that drive X after every read clock edge without a read | `make gl-reset` |
+| Whole design synthesized and timed at full size | fails on the final sources: 1,298,985 cells, 2,573 register files and 1,436 clock gates, 854,354 um2, setup -111.5 ps at the slow corner (total -72,900.2 ps) on the read-modify-write of the RC policer's state RAM, from the read data of one register file row through the row select and two carry chains of the policer arithmetic into the write data of the RAM; hold -25.5 ps at the fast corner with ideal clocks. With the clock-gated read ports alone, before the RC policer and ingress changes, the same path failed by 23.9 ps (total -2,546.8 ps), the best figure after the held read copy of R7-25, which failed by 192.1 ps | `make synth` |
+| Units synthesized alone at full size | all twelve met setup at the slow corner, the least slack +42.8 ps (`hg_sync`); hold failed only at the output port flops of `hg_mac` (-25.5 ps). Every unit was synthesized on sources before the clock-gated read ports (table in `syn/README.md`) | `make synth-unit UNIT=...` |
+| Layout on the final sources | `hg_scrubber`, `hg_mac`, `hg_reconfig` and `hg_queue_manager` (512 cells, 64 streams, two ports) pass: every net routed, 0 router DRC violations, no negative setup or hold slack at either corner | `make pnr-unit UNIT=...` |
+| Layout on older sources, still valid | `hg_host_port`, `hg_time_base` and `hg_sync` passed, and neither their files nor the package types they read have changed since | `make pnr-unit UNIT=...` |
+| Layout of `hg_egress_lane` | passed on older sources (1,024 dispatch entries) and was not laid out again after its RAM wrappers and epoch input changed | `make pnr-unit UNIT=hg_egress_lane` |
+| Layout of `hg_policer`, `hg_classifier` and `hg_mgmt` (64 streams) | failed after two attempts each on older sources: the detailed routing of `hg_policer` and `hg_mgmt` did not fit in the machine's 23 GB, and the placement of `hg_classifier` left cells unplaced among its 232 register files | `make pnr-unit UNIT=...` |
+| Layout of `hg_buffer_manager` at 512 cells | one attempt on older sources, stopped in global routing; its failing path after clock tree synthesis has since been registered | `make pnr-unit UNIT=hg_buffer_manager` |
+| Reduced netlist started from X in Icarus leaves reset with every control output known | passes on the netlist of the final sources (600,650 cells), with the library's clock gate model and register file models that drive X after every read clock edge without a read: `READY` at core cycle 542, every control output known to core cycle 646 | `make gl-reset` |
 | Reduced netlist passes the gate-level forwarding test | passes, 5 of 5 frames in 1,660 core cycles, on the same netlist | `make gl-forwarding` |
 | The same two tests on the RTL at the reduced sizes | both pass, `READY` at core cycle 542, 5 of 5 frames in 1,660 core cycles | `make gl-rtl` |
 
@@ -227,8 +231,8 @@ targets has two ports, 512 cells, 16 streams, 8 buckets and 16 entries
 
 | Item | Reason |
 |---|---|
-| `make synth` on the whole design | Not closed after four attempts. The last, on the sources before the repairs R7-23 to R7-28 of the design review, synthesized the whole design to 1,224,631 cells and 2,571 register files (843,460 um2) in 2 h 23 min on a loaded machine and failed setup at the slow corner by 11.7 ps (total -410.6 ps), on the read-modify-write of the RC policer's state RAM from the read data of one register file row into the write data of the RAM. That path meets setup in `hg_policer` synthesized alone (+279.1 ps), so the unit's port budgets hide the extra load of the whole design, and it has no fix yet. The path between units that failed before, from a port's lower-class selection into the link RAM of its queue, now meets setup. Hold fails by 25.5 ps at the fast corner, with ideal clocks, the figure of the flops of `hg_mac` that drive output ports directly. The whole design has not been synthesized on the current sources. |
-| `make pnr` | Not passed. `hg_scrubber`, `hg_host_port`, `hg_mac` and `hg_time_base` pass on the current sources, `hg_mac` with a hold repair margin (+7.3 ps of hold at the fast corner). `hg_reconfig`, `hg_ingress_port`, `hg_sync`, `hg_egress_lane` and `hg_queue_manager` (at its reduced size) passed on older sources and must be laid out again, the four with register files because their RAM wrappers have changed. The layout of `hg_reconfig` on the current sources was started twice: the first was killed for lack of memory in detailed routing (10.1 GB) beside the whole-design synthesis, and the second was still running at submission. `hg_policer`, `hg_classifier` and `hg_mgmt` (at its reduced size) fail after two attempts each (rows in the layout table of `syn/README.md`): the detailed routing of `hg_policer` and `hg_mgmt` grew past the machine's 23 GB in its first pass, and the placement of `hg_classifier` left cells unplaced among its 232 register files. The layout of `hg_buffer_manager` at its reduced size has had one attempt, stopped in global routing, which failed setup by 252.3 ps after clock tree synthesis at the share lookup of buffer admission, since registered. A detailed routing holds 6 to 21 GB on this machine, so only one runs at a time, and `hg_egress_lane` at production size (18.9 GB) needs the machine to itself. |
+| `make synth` on the whole design | Not closed after six attempts. On the final sources it synthesizes the whole design to 1,298,985 cells, 2,573 register files and 1,436 clock gates (854,354 um2) in 1 h 40 min and fails setup at the slow corner by 111.5 ps (total -72,900.2 ps), on the read-modify-write of the RC policer's state RAM: 218 ps of macro read, four levels of row select and two ripple carry chains that synthesis builds from `MAJ` cells for the policer's compare and sum. With the clock-gated RAM read ports alone, before the RC policer was restructured (R7-31) and the ingress repair (R7-29), the same path failed by 23.9 ps, and the whole design before the held read copy by 11.7 ps. The restructured policer gains 143.4 ps on this path in `hg_policer` synthesized alone and loses 87.6 ps in the whole design, where synthesis maps it differently, so the path has no fix yet. Hold fails by 25.5 ps at the fast corner, with ideal clocks, the figure of the flops of `hg_mac` that drive output ports directly. |
+| `make pnr` | Not passed. On the final sources `hg_scrubber`, `hg_mac`, `hg_reconfig` and `hg_queue_manager` (at its reduced size) pass, `hg_mac`, `hg_reconfig` and `hg_queue_manager` laid out on sources that differ from the final ones only in package fields they do not read, in files of units they do not contain and, for `hg_queue_manager`, in the global routing setting that its second attempt added. `hg_ingress_port` was laid out twice on the final sources and both runs were stopped in detailed routing for lack of memory beside the whole-design synthesis; a third run was still routing at submission and must be repeated. `hg_host_port`, `hg_time_base` and `hg_sync` passed on older sources, and neither their files nor any package type they read has changed since. `hg_egress_lane`, whose RAM wrappers and epoch input changed, was not laid out again, because its detailed routing (18.9 GB) needs the machine to itself and the time was not found beside the whole-design synthesis and CI. `hg_policer`, `hg_classifier` and `hg_mgmt` (at its reduced size) failed after two attempts each on older sources (rows in the layout table of `syn/README.md`): the detailed routing of `hg_policer` and `hg_mgmt` grew past the machine's 23 GB in its first pass, and the placement of `hg_classifier` left cells unplaced among its 232 register files. The layout of `hg_buffer_manager` at its reduced size has had one attempt, on older sources, stopped in global routing, which failed setup by 252.3 ps after clock tree synthesis at the share lookup of buffer admission, since registered. None of these four was attempted again. A detailed routing holds 6 to 21 GB on this machine, so only one runs at a time. |
 | Gate-level tests | The top-level testbench of `dv/tb` needs eight ports and is not run on a netlist. The reduced netlist runs only `make gl-reset` and `make gl-forwarding`, without delays. |
 | Hold at output ports | -25.5 ps (total -2,220.9 ps) in `hg_mac` at `rx_count_gray_o`, `xgmii_txd_o` and `xgmii_txc_o`, on flops that drive an output port directly, after synthesis with ideal clocks. The output delays count from the clock's arrival at a flop of the unit, so in layout these ports need about 64 ps of path after their flop, which hold repair adds (+7.3 ps in the layout of `hg_mac`). |
 | Queue discard double fault | A multicast frame whose copies are discarded in two queues, by two independent uncorrectable queue link errors while it is queued on both, is counted by both discards. `LOST_CELLS` then reads up to that frame's cells too high while other frames are in use, and the admission charge of its ingress port and class up to as many cells too low. Both are exact again once the buffer drains. The limits are specified under Queue link errors and checked by `queue_ecc_double_fault`. |
@@ -254,7 +258,9 @@ targets has two ports, 512 cells, 16 streams, 8 buckets and 16 entries
 | Short core resets | The specification sets no minimum width for a core reset. A probe simulation of one MAC found that, with a core reset shorter than about 25 ns, the `SENT` report of a frame finished during the reset can reach its egress port after the release (101 of 6,000 trials), where the egress port would likely pair it with its next frame, and a frame arriving during such a reset can be counted as `RX_DROPPED`, which the specification excludes. No test resets the core for less than 50 core cycles. |
 | Core reset at the transmit pins | The rule for frames on the wire at a core reset (Clocks, resets and initialization) was found from the RTL and a probe simulation of one MAC. `reset_core` stops predicting during the reset and accepts anything on the pins then, so no top-level test checks the third and seventh transmit edges of that rule. `reset_first_access` checks that frames with at least 256 bytes left end with an error character. |
 | Host frames across a step | A host frame whose first beat is taken before a step and whose start word reaches the ingress port after it gets its arrival in the new timeline, as a receive stamp does, up to 1 ns off, and its sync record is not marked `STEP` although the step took effect after its first beat. |
-| Cycle length changes | The specification gives no cycle in which a `CYCLE_LEN` write takes effect. The ingress ports hold start words while `STATUS.CYCLE_VALID` is 0, which begins about two core cycles after the write, so a frame converted in those two cycles is judged on the old length. `tt_admission_after_set` starts its frames at least 20 ns after the write. A start word held across the wrap of synchronized time at 2^64 takes a full cycle length from cycle 0 when the last cycle before the wrap was cut short. |
+| Cycle length changes | The specification gives no cycle in which a `CYCLE_LEN` write takes effect. `STATUS.CYCLE_VALID` falls about two core cycles after the write, so a frame converted in those two cycles is judged on the old length. `tt_admission_after_set` starts its frames at least 20 ns after the write. An arrival before the wrap of synchronized time at 2^64 whose position is worked out after it borrows a full cycle length from cycle 0, which is wrong when the last cycle before the wrap was cut short. |
+| Waits for the cycle position | A TT frame converted while the cycle position is invalid holds the end records of its ingress port until the position is valid again, and while a commit is pending or `since` is held every frame converted then holds the lookups. The frames behind wait too, so a chain of time sets, steps or `CYCLE_LEN` writes less than about 80 core cycles apart that lasts about 1.5 us or more under line-rate traffic still fills the receive FIFOs, as `tt_admission_inside_long_burst` shows (17 `TRUNCATED` and 191 `RX_DROPPED` over three rounds; listed in `dv/known_failures.txt`). BE and RC frames on their own never wait (`time_set_burst`, `cycle_len_burst`). The specification sets no bound on these waits. A lookup that waits takes the epoch state of the cycle in which the position becomes known, so a wait that outlasts the retire interval gives a frame from before the boundary the active bank. The placement counts back over at most 2^32 ns of continuous time. |
+| Time sets in quick succession | The specification does not say what a `TIME_SET_HI` write does when it follows another within the 8 core cycles it takes to apply, gives no lower bound for `CYCLE_LEN` while the schedule is stopped, and gives no reference cycle for the end of the retire interval. The burst tests check only the effect of the last set and keep their frames clear of the others. The table walker still compares `since` without `since_held`, so in the core cycles after the position becomes valid again, before `since` trails the new cycle number, it could take the wrong bank for an entry. This was found by reading and is not tested. |
 | Silicon build tests | `make test-macros` runs four top-level tests on the silicon build. Tests that load a counter row by hierarchical path (such as `counter_carry`) reach only the flop array and cannot run on it. |
 | `INCREMENT_NS` strobes | A write of `INCREMENT_NS` applies the increment whatever its strobes, which the register map does not state. |
-| Two-core CI time | `bash .ci/run` was not timed on two cores on these sources. Its 236.3 CPU minutes were measured with more jobs than cores on the machine, which inflates CPU time. If that time held on two cores, a run there would take at least 118 minutes, close to the two-hour limit. The last two-core run, on older sources, took 53:25 at 105.8 CPU minutes. |
+| Two-core CI time | `bash .ci/run` was not timed on two cores on these sources. Its 163.7 CPU minutes were measured beside a layout, with more jobs than cores, which inflates CPU time. If that time held on two cores, a run there would take at least 82 minutes, inside the two-hour limit. The last two-core run, on older sources, took 53:25 at 105.8 CPU minutes. |

@@ -116,76 +116,86 @@ are after pre-placement buffering, with cells and area before it and
 register files counted as cells. Layout cells include tap cells and exclude
 fill.
 
-| `make synth` | Cells | Register files | Area (um2) | Setup (ps) | Hold (ps) |
-|---|---|---|---|---|---|
-| `hg_top` | 1,224,631 | 2,571 | 843,460 | -11.7 | -25.5 |
+| `make synth` | Cells | Register files | Clock gates | Area (um2) | Setup (ps) | Hold (ps) |
+|---|---|---|---|---|---|---|
+| `hg_top` | 1,298,985 | 2,573 | 1,436 | 854,354 | -111.5 | -25.5 |
 
-The whole design was synthesized in 2 h 23 min on a loaded machine (peak
-memory 6.6 GB in synthesis, about 9 GB in pre-placement buffering), on the
-sources before the changes R7-23 to R7-28 of the design review. It misses
-setup at the slow corner by 11.7 ps (total -410.6 ps), on the read-modify-
-write of the RC policer's state RAM, from the read data of one register file
-row through the policer arithmetic into the write data of the RAM. That path
-meets setup in `hg_policer` synthesized alone (+279.1 ps on the current
-sources), so the port budgets of the unit alone do not show it. The earlier
-worst path, from the round robin turn of a port's lower-class selection into
-the link RAM of its queue, no longer fails since the queue pop leaves the
-selection from a register. Hold fails at the fast corner by 25.5 ps (total
--14,703.8 ps), the figure of the flops that drive output ports directly in
-`hg_mac` synthesized alone, with ideal clocks. The whole design has not been
-synthesized on the current sources.
+The whole design was synthesized on the final sources in 1 h 40 min on a
+loaded machine, with a peak of 9.3 GB in pre-placement buffering. It misses
+setup at the slow corner by 111.5 ps (total -72,900.2 ps), on the
+read-modify-write of the RC policer's state RAM, from the read data of one
+register file row through the row select, two ripple carry chains of `MAJ`
+cells in the policer's compare and sum, and the write data select into the
+RAM. On the sources with the clock-gated read ports alone, before the RC
+policer was restructured and before the ingress repair, the same path missed
+by 23.9 ps (1,227,995 cells, 844,308 um2), and it missed by 11.7 ps before the
+wrappers kept a held copy of the read word. `hg_policer` synthesized alone
+maps the restructured path 143.4 ps faster, so the port budgets of the unit
+alone do not show how the whole design maps it. Hold fails at the fast corner
+by 25.5 ps (total -14,703.8 ps), the figure of the flops that drive output
+ports directly in `hg_mac` synthesized alone, with ideal clocks.
 
 | `make synth-unit UNIT=` | Sources | Cells | Register files | Area (um2) | Setup (ps) | Hold (ps) |
 |---|---|---|---|---|---|---|
-| `hg_mac` | current | 9,756 | 8 | 2,039 | +989.1 | -25.5 |
+| `hg_mac` | earlier | 9,756 | 8 | 2,039 | +989.1 | -25.5 |
 | `hg_time_base` | earlier | 14,018 | 0 | 2,216 | +445.4 | +21.1 |
-| `hg_reconfig` | current | 21,380 | 16 | 7,409 | +444.1 | +21.1 |
-| `hg_ingress_port` | current | 30,581 | 15 | 5,954 | +287.2 | +2.2 |
-| `hg_queue_port` | current | 30,086 | 64 | 21,526 | +391.7 | +2.2 |
+| `hg_reconfig` | earlier | 21,380 | 16 | 7,409 | +444.1 | +21.1 |
+| `hg_ingress_port` | earlier | 30,581 | 15 | 5,954 | +287.2 | +2.2 |
+| `hg_queue_port` | earlier | 30,086 | 64 | 21,526 | +391.7 | +2.2 |
 | `hg_sync` | earlier | 34,357 | 0 | 4,729 | +42.8 | +21.1 |
-| `hg_policer` | current | 35,733 | 32 | 13,632 | +68.0 | +21.1 |
-| `hg_classifier` | current | 37,764 | 232 | 68,903 | +639.1 | +19.0 |
-| `hg_egress_lane` | current | 43,567 | 16 | 10,922 | +147.1 | +2.2 |
-| `hg_mgmt` | current | 66,318 | 104 | 37,539 | +451.4 | +11.3 |
-| `hg_buffer_manager` | current | 99,955 | 836 | 242,907 | +142.0 | +1.9 |
-| `hg_queue_manager` | current | 322,487 | 1,088 | 341,401 | +234.7 | +2.2 |
+| `hg_policer` | earlier | 35,733 | 32 | 13,632 | +68.0 | +21.1 |
+| `hg_classifier` | earlier | 37,764 | 232 | 68,903 | +639.1 | +19.0 |
+| `hg_egress_lane` | earlier | 43,567 | 16 | 10,922 | +147.1 | +2.2 |
+| `hg_mgmt` | earlier | 66,318 | 104 | 37,539 | +451.4 | +11.3 |
+| `hg_buffer_manager` | earlier | 99,955 | 836 | 242,907 | +142.0 | +1.9 |
+| `hg_queue_manager` | earlier | 322,487 | 1,088 | 341,401 | +234.7 | +2.2 |
 
-Sources are current where the unit was synthesized on the sources of this
-release, and earlier where it was synthesized on older sources. Of the latter,
-`hg_time_base` and `hg_sync` have no file changed by this release, and the
-others contain RAMs whose wrappers now keep the read word in flops. Each unit
-is timed with the port budgets of the constraints, so a path between two units
-is checked only by `make synth`. The hold figure of `hg_mac` is at flops that
-drive its output ports directly. `hg_scrubber` and `hg_host_port` are
-synthesized only by their layouts.
+Every unit was synthesized alone on sources before the clock-gated read
+ports of the RAM wrappers (R7-30 of the design review), the units with
+register files with the held copy of the read word that those ports replace,
+and none was synthesized alone again on the sources of this release.
+`hg_time_base` and `hg_sync` have no file changed since. On the final RC
+policer and the clock-gated wrappers, but before the ingress repair R7-29,
+which widens its end record by one bit, `hg_policer` synthesized alone gave
+35,630 cells and 13,628 um2, +354.6 ps on the read-modify-write of its state
+RAM and +36.5 ps of setup at the slow corner on the port path from
+`eof_valid_i` to `eof_ready_o`, which only the unit's port budgets constrain.
+Each unit is timed with the port budgets of the constraints, so a path
+between two units is checked only by `make synth`. The hold figure of
+`hg_mac` is at flops that drive its output ports directly. `hg_scrubber` and
+`hg_host_port` are synthesized only by their layouts.
 
 | `make pnr-unit UNIT=` | Parameters | Sources | Cells | Area (um2) | Nets, unrouted | Router DRC | Setup (ps) | Hold (ps) | Result |
 |---|---|---|---|---|---|---|---|---|---|
-| `hg_scrubber` | production | current | 827 | 100 | 938, 0 | 0 | +722.5 | +39.5 | pass |
+| `hg_scrubber` | production | current | 827 | 100 | 939, 0 | 0 | +722.5 | +39.5 | pass |
 | `hg_host_port` | production | current | 1,516 | 190 | 1,812, 0 | 0 | +893.9 | +40.1 | pass |
-| `hg_mac` | production | current | 14,246 | 2,423 | 12,193, 0 | 0 | +752.0 | +7.3 | pass |
+| `hg_mac` | production | current | 13,324 | 2,311 | 11,349, 0 | 0 | +875.0 | +9.0 | pass |
 | `hg_time_base` | production | current | 18,285 | 2,506 | 17,681, 0 | 0 | +303.3 | +21.0 | pass |
-| `hg_reconfig` | production | earlier | 27,146 | 7,901 | 26,770, 0 | 0 | +65.6 | +17.8 | pass |
+| `hg_reconfig` | production | current | 27,020 | 7,914 | 26,865, 0 | 0 | +107.0 | +17.2 | pass |
 | `hg_ingress_port` | production, port 0 | earlier | 37,238 | 6,473 | 33,162, 0 | 0 | +76.9 | +30.8 | pass |
 | `hg_sync` | production | earlier | 38,561 | 5,058 | 39,276, 0 | 0 | +53.5 | +27.3 | pass |
 | `hg_policer` | production | earlier | 60,709 before routing | 15,195 | | | -110.5 after global routing | +28.8 after global routing | fails after two attempts: global routing overflowed at the general settings, and detailed routing did not fit in the machine's 23 GB at those of `hg_mac` |
 | `hg_classifier` | production | earlier | 79,968 before clock tree synthesis | | | | -540.3 after placement | | fails after two attempts: detailed placement, and with `DETAIL_PLACEMENT_ARGS` the clock tree's legalization, left cells unplaced among its 232 register files |
 | `hg_egress_lane` | production, port 0 | earlier | 51,219 | 11,481 | 50,560, 0 | 0 | +17.8 | +17.8 | pass |
 | `hg_buffer_manager` | `CELLS` 512 | earlier | 109,618 after clock tree synthesis | | | | -252.3 after clock tree synthesis | +0.1 after clock tree synthesis | one attempt, not finished: stopped in global routing. The failing path, from `share_i` through the share lookup, has since been registered |
-| `hg_queue_manager` | `CELLS` 512, `STREAMS` 64, `QUEUE_PORTS` 2, `SLOT_PORTS` 2 | earlier | 57,472 | 10,157 | 56,091, 0 | 0 | +230.2 | +20.0 | pass |
+| `hg_queue_manager` | `CELLS` 512, `STREAMS` 64, `QUEUE_PORTS` 2, `SLOT_PORTS` 2 | current | 59,065 | 10,281 | 57,537, 0 | 0 | +208.7 | +19.0 | pass, second attempt: the first ended global routing with one overflowed edge |
 | `hg_mgmt` | `STREAMS` 64 | earlier | 78,564 before routing | 12,301 | 76,790, not routed | | +113.7 after global routing | -2.4 after global routing | fails after two attempts: detailed routing did not fit in the machine's 23 GB |
 
 Sources are current where the unit was laid out on the sources of this
-release, and earlier where it was laid out on older sources. A unit whose result
+release, and earlier where it was laid out on older sources. `hg_mac`,
+`hg_reconfig` and `hg_queue_manager` were laid out on sources that differ
+from the final ones only in package fields they do not read and in files of
+units they do not contain. Of the earlier rows, `hg_host_port`, `hg_time_base`
+and `hg_sync` have no file and no package type they read changed since. A unit whose result
 is not pass has no routed figures, and its row gives the last figures the
 flow reported. Hold at the slow corner and setup at the fast corner are
 positive in every routed unit.
 
 | Target | Runs | Result |
 |---|---|---|
-| `make gl-synth` | synthesis of `hg_top` at `GL_SIZES` (two MAC ports, 512 cells, 16 streams, 8 buckets, 16 dispatch entries) into `build/syn/gl/` | 589,611 cells, 109,455 um2, 52 min on a loaded machine, peak memory 2.9 GB |
+| `make gl-synth` | synthesis of `hg_top` at `GL_SIZES` (two MAC ports, 512 cells, 16 streams, 8 buckets, 16 dispatch entries) into `build/syn/gl/` | 600,650 cells, 110,932 um2, on the final sources, 24 min on a loaded machine, peak memory 3.0 GB |
 | `make gl-timing` | timing of that netlist as in `make synth` | not run |
-| `make gl-reset` | reset release, `STATUS` polled until `READY`, `ID` read, 100 more core cycles | passes on the netlist of the current sources, with register file models that drive X after every read clock edge without a read, `READY` at core cycle 542, every control output known to core cycle 646 |
+| `make gl-reset` | reset release, `STATUS` polled until `READY`, `ID` read, 100 more core cycles | passes on the netlist of the final sources, with the library's clock gate model and register file models that drive X after every read clock edge without a read, `READY` at core cycle 542, every control output known to core cycle 646 |
 | `make gl-forwarding` | two streams written, five frames sent between the two ports and one to an unknown address, every transmitted frame compared with bytes and an FCS computed in the testbench | passes, 5 of 5 frames in 1,660 core cycles, on the same netlist |
 | `make gl-rtl` | both tests on the RTL in Verilator | both pass, `READY` at core cycle 542, 5 of 5 frames in 1,660 core cycles |
 
