@@ -78,6 +78,14 @@ ifeq ($(UNIT),hg_mac)
 export HOLD_SLACK_MARGIN = 20
 endif
 
+# The gated read clocks of the staging RAM of hg_ingress_port arrive about
+# 250 ps before the flop clocks, so the short paths from its macros into
+# flops fail hold at the slow corner after routing unless hold repair keeps
+# a margin.
+ifeq ($(UNIT),hg_ingress_port)
+export HOLD_SLACK_MARGIN = 40
+endif
+
 # hg_mgmt has 5,745 pins, which need about 550 um of edge at the pin placer's
 # two-track spacing. At 40 % its reduced core only just gives that.
 ifeq ($(UNIT),hg_mgmt)

@@ -212,7 +212,7 @@ laid out again after its RAM wrappers changed.
 |---|---|---|
 | Whole design synthesized and timed at full size | fails on the final sources: 1,298,985 cells, 2,573 register files and 1,436 clock gates, 854,354 um2, setup -111.5 ps at the slow corner (total -72,900.2 ps) on the read-modify-write of the RC policer's state RAM, from the read data of one register file row through the row select and two carry chains of the policer arithmetic into the write data of the RAM; hold -25.5 ps at the fast corner with ideal clocks. With the clock-gated read ports alone, before the RC policer and ingress changes, the same path failed by 23.9 ps (total -2,546.8 ps), the best figure after the held read copy of R7-25, which failed by 192.1 ps | `make synth` |
 | Units synthesized alone at full size | all twelve met setup at the slow corner, the least slack +42.8 ps (`hg_sync`); hold failed only at the output port flops of `hg_mac` (-25.5 ps). Every unit was synthesized on sources before the clock-gated read ports (table in `syn/README.md`) | `make synth-unit UNIT=...` |
-| Layout on the final sources | `hg_scrubber`, `hg_mac`, `hg_reconfig` and `hg_queue_manager` (512 cells, 64 streams, two ports) pass: every net routed, 0 router DRC violations, no negative setup or hold slack at either corner | `make pnr-unit UNIT=...` |
+| Layout on the final sources | `hg_scrubber`, `hg_mac`, `hg_reconfig`, `hg_ingress_port` (port 0) and `hg_queue_manager` (512 cells, 64 streams, two ports) pass: every net routed, 0 router DRC violations, no negative setup or hold slack at either corner | `make pnr-unit UNIT=...` |
 | Layout on older sources, still valid | `hg_host_port`, `hg_time_base` and `hg_sync` passed, and neither their files nor the package types they read have changed since | `make pnr-unit UNIT=...` |
 | Layout of `hg_egress_lane` | passed on older sources (1,024 dispatch entries) and was not laid out again after its RAM wrappers and epoch input changed | `make pnr-unit UNIT=hg_egress_lane` |
 | Layout of `hg_policer`, `hg_classifier` and `hg_mgmt` (64 streams) | failed after two attempts each on older sources: the detailed routing of `hg_policer` and `hg_mgmt` did not fit in the machine's 23 GB, and the placement of `hg_classifier` left cells unplaced among its 232 register files | `make pnr-unit UNIT=...` |
@@ -232,7 +232,7 @@ targets has two ports, 512 cells, 16 streams, 8 buckets and 16 entries
 | Item | Reason |
 |---|---|
 | `make synth` on the whole design | Not closed after six attempts. On the final sources it synthesizes the whole design to 1,298,985 cells, 2,573 register files and 1,436 clock gates (854,354 um2) in 1 h 40 min and fails setup at the slow corner by 111.5 ps (total -72,900.2 ps), on the read-modify-write of the RC policer's state RAM: 218 ps of macro read, four levels of row select and two ripple carry chains that synthesis builds from `MAJ` cells for the policer's compare and sum. With the clock-gated RAM read ports alone, before the RC policer was restructured (R7-31) and the ingress repair (R7-29), the same path failed by 23.9 ps, and the whole design before the held read copy by 11.7 ps. The restructured policer gains 143.4 ps on this path in `hg_policer` synthesized alone and loses 87.6 ps in the whole design, where synthesis maps it differently, so the path has no fix yet. Hold fails by 25.5 ps at the fast corner, with ideal clocks, the figure of the flops of `hg_mac` that drive output ports directly. |
-| `make pnr` | Not passed. On the final sources `hg_scrubber`, `hg_mac`, `hg_reconfig` and `hg_queue_manager` (at its reduced size) pass, `hg_mac`, `hg_reconfig` and `hg_queue_manager` laid out on sources that differ from the final ones only in package fields they do not read, in files of units they do not contain and, for `hg_queue_manager`, in the global routing setting that its second attempt added. `hg_ingress_port` was laid out twice on the final sources and both runs were stopped in detailed routing for lack of memory beside the whole-design synthesis; a third run was still routing at submission and must be repeated. `hg_host_port`, `hg_time_base` and `hg_sync` passed on older sources, and neither their files nor any package type they read has changed since. `hg_egress_lane`, whose RAM wrappers and epoch input changed, was not laid out again, because its detailed routing (18.9 GB) needs the machine to itself and the time was not found beside the whole-design synthesis and CI. `hg_policer`, `hg_classifier` and `hg_mgmt` (at its reduced size) failed after two attempts each on older sources (rows in the layout table of `syn/README.md`): the detailed routing of `hg_policer` and `hg_mgmt` grew past the machine's 23 GB in its first pass, and the placement of `hg_classifier` left cells unplaced among its 232 register files. The layout of `hg_buffer_manager` at its reduced size has had one attempt, on older sources, stopped in global routing, which failed setup by 252.3 ps after clock tree synthesis at the share lookup of buffer admission, since registered. None of these four was attempted again. A detailed routing holds 6 to 21 GB on this machine, so only one runs at a time. |
+| `make pnr` | Not passed. On the final sources `hg_scrubber`, `hg_mac`, `hg_reconfig`, `hg_ingress_port` and `hg_queue_manager` (at its reduced size) pass, `hg_mac`, `hg_reconfig` and `hg_queue_manager` laid out on sources that differ from the final ones only in package fields they do not read, in files of units they do not contain and, for `hg_queue_manager`, in the global routing setting that its second attempt added. `hg_ingress_port` passes on the final sources in its fourth run: two were stopped in detailed routing for lack of memory beside the whole-design synthesis, and the third failed hold at the slow corner by 19.4 ps before hold repair got a margin (see Gated read clocks in layout). `hg_host_port`, `hg_time_base` and `hg_sync` passed on older sources, and neither their files nor any package type they read has changed since. `hg_egress_lane`, whose RAM wrappers and epoch input changed, was not laid out again, because its detailed routing (18.9 GB) needs the machine to itself and the time was not found beside the whole-design synthesis and CI. `hg_policer`, `hg_classifier` and `hg_mgmt` (at its reduced size) failed after two attempts each on older sources (rows in the layout table of `syn/README.md`): the detailed routing of `hg_policer` and `hg_mgmt` grew past the machine's 23 GB in its first pass, and the placement of `hg_classifier` left cells unplaced among its 232 register files. The layout of `hg_buffer_manager` at its reduced size has had one attempt, on older sources, stopped in global routing, which failed setup by 252.3 ps after clock tree synthesis at the share lookup of buffer admission, since registered. None of these four was attempted again. A detailed routing holds 6 to 21 GB on this machine, so only one runs at a time. |
 | Gate-level tests | The top-level testbench of `dv/tb` needs eight ports and is not run on a netlist. The reduced netlist runs only `make gl-reset` and `make gl-forwarding`, without delays. |
 | Hold at output ports | -25.5 ps (total -2,220.9 ps) in `hg_mac` at `rx_count_gray_o`, `xgmii_txd_o` and `xgmii_txc_o`, on flops that drive an output port directly, after synthesis with ideal clocks. The output delays count from the clock's arrival at a flop of the unit, so in layout these ports need about 64 ps of path after their flop, which hold repair adds (+7.3 ps in the layout of `hg_mac`). |
 | Queue discard double fault | A multicast frame whose copies are discarded in two queues, by two independent uncorrectable queue link errors while it is queued on both, is counted by both discards. `LOST_CELLS` then reads up to that frame's cells too high while other frames are in use, and the admission charge of its ingress port and class up to as many cells too low. Both are exact again once the buffer drains. The limits are specified under Queue link errors and checked by `queue_ecc_double_fault`. |
@@ -259,6 +259,7 @@ targets has two ports, 512 cells, 16 streams, 8 buckets and 16 entries
 | Core reset at the transmit pins | The rule for frames on the wire at a core reset (Clocks, resets and initialization) was found from the RTL and a probe simulation of one MAC. `reset_core` stops predicting during the reset and accepts anything on the pins then, so no top-level test checks the third and seventh transmit edges of that rule. `reset_first_access` checks that frames with at least 256 bytes left end with an error character. |
 | Host frames across a step | A host frame whose first beat is taken before a step and whose start word reaches the ingress port after it gets its arrival in the new timeline, as a receive stamp does, up to 1 ns off, and its sync record is not marked `STEP` although the step took effect after its first beat. |
 | Cycle length changes | The specification gives no cycle in which a `CYCLE_LEN` write takes effect. `STATUS.CYCLE_VALID` falls about two core cycles after the write, so a frame converted in those two cycles is judged on the old length. `tt_admission_after_set` starts its frames at least 20 ns after the write. An arrival before the wrap of synchronized time at 2^64 whose position is worked out after it borrows a full cycle length from cycle 0, which is wrong when the last cycle before the wrap was cut short. |
+| Gated read clocks in layout | Clock tree synthesis builds a tree of its own below each read clock gate and does not balance it with the flop tree. In `hg_ingress_port` the gated read clocks of the staging RAM reached the macros about 250 ps before the flop clocks reached the flops, so the short paths from the macros into flops failed hold by 19.4 ps at the slow corner after routing until hold repair was given a margin of 40 ps. The skew in the passing layouts of `hg_mac`, `hg_reconfig` and `hg_queue_manager` was not read out. |
 | Waits for the cycle position | A TT frame converted while the cycle position is invalid holds the end records of its ingress port until the position is valid again, and while a commit is pending or `since` is held every frame converted then holds the lookups. The frames behind wait too, so a chain of time sets, steps or `CYCLE_LEN` writes less than about 80 core cycles apart that lasts about 1.5 us or more under line-rate traffic still fills the receive FIFOs, as `tt_admission_inside_long_burst` shows (17 `TRUNCATED` and 191 `RX_DROPPED` over three rounds; listed in `dv/known_failures.txt`). BE and RC frames on their own never wait (`time_set_burst`, `cycle_len_burst`). The specification sets no bound on these waits. A lookup that waits takes the epoch state of the cycle in which the position becomes known, so a wait that outlasts the retire interval gives a frame from before the boundary the active bank. The placement counts back over at most 2^32 ns of continuous time. |
 | Time sets in quick succession | The specification does not say what a `TIME_SET_HI` write does when it follows another within the 8 core cycles it takes to apply, gives no lower bound for `CYCLE_LEN` while the schedule is stopped, and gives no reference cycle for the end of the retire interval. The burst tests check only the effect of the last set and keep their frames clear of the others. The table walker still compares `since` without `since_held`, so in the core cycles after the position becomes valid again, before `since` trails the new cycle number, it could take the wrong bank for an entry. This was found by reading and is not tested. |
 | Silicon build tests | `make test-macros` runs four top-level tests on the silicon build. Tests that load a counter row by hierarchical path (such as `counter_carry`) reach only the flop array and cannot run on it. |

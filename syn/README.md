@@ -23,6 +23,7 @@ propagated clocks. `check_layout.py` reads the layout reports.
 | `CORE_UTILIZATION` in `hg_mgmt` | 30 | its 5,745 pins need about 550 um of die edge at the pin placer's spacing |
 | `DETAIL_PLACEMENT_ARGS` in `hg_classifier` | `-max_displacement {2000 400}` | cells that global placement leaves inside the field of 232 register files are further from a free row than the default move limit |
 | `HOLD_SLACK_MARGIN` in `hg_mac` | 20 ps | its XGMII and gray count outputs come straight from flops, and routing takes back the few ps that hold repair leaves |
+| `HOLD_SLACK_MARGIN` in `hg_ingress_port` | 40 ps | the gated read clocks of its staging RAM arrive about 250 ps before the flop clocks, and without a margin the short paths from the macros into flops failed hold by 19.4 ps at the slow corner after routing |
 | `TNS_END_PERCENT` | 100 | timing repair works on every failing endpoint |
 | `DETAILED_ROUTE_END_ITERATION` | 30 | routing ends with a violation count, which fails the check, rather than iterating on stubborn tiles |
 
@@ -172,7 +173,7 @@ between two units is checked only by `make synth`. The hold figure of
 | `hg_mac` | production | current | 13,324 | 2,311 | 11,349, 0 | 0 | +875.0 | +9.0 | pass |
 | `hg_time_base` | production | current | 18,285 | 2,506 | 17,681, 0 | 0 | +303.3 | +21.0 | pass |
 | `hg_reconfig` | production | current | 27,020 | 7,914 | 26,865, 0 | 0 | +107.0 | +17.2 | pass |
-| `hg_ingress_port` | production, port 0 | earlier | 37,238 | 6,473 | 33,162, 0 | 0 | +76.9 | +30.8 | pass |
+| `hg_ingress_port` | production, port 0 | current | 46,965 | 7,758 | 42,237, 0 | 0 | +46.5 | +37.5 | pass, fourth run: two were stopped for lack of memory in detailed routing, and the third failed hold by 19.4 ps at the slow corner before the hold margin (detailed routing peaks at 22.5 GB on 8 threads) |
 | `hg_sync` | production | earlier | 38,561 | 5,058 | 39,276, 0 | 0 | +53.5 | +27.3 | pass |
 | `hg_policer` | production | earlier | 60,709 before routing | 15,195 | | | -110.5 after global routing | +28.8 after global routing | fails after two attempts: global routing overflowed at the general settings, and detailed routing did not fit in the machine's 23 GB at those of `hg_mac` |
 | `hg_classifier` | production | earlier | 79,968 before clock tree synthesis | | | | -540.3 after placement | | fails after two attempts: detailed placement, and with `DETAIL_PLACEMENT_ARGS` the clock tree's legalization, left cells unplaced among its 232 register files |
