@@ -406,12 +406,12 @@ module hg_table_walker
       loaded_valid_q <= loaded_valid_d;
       loaded_q <= loaded_d;
 
-      // the shadow bank from a pending boundary on and before the active one
+      // the shadow bank from a pending boundary on, and before a held since
       bank_q <= (epoch_i.pending && $signed(
           cursor_cycle_q - epoch_i.pending_cycle
-      ) >= 0) || $signed(
+      ) >= 0) || (epoch_i.since_held && $signed(
           cursor_cycle_q - epoch_i.since_cycle
-      ) < 0 ? !epoch_i.active : epoch_i.active;
+      ) < 0) ? !epoch_i.active : epoch_i.active;
 
       if (gen_d != gen_q) begin
         next_known_q <= 1'b0;
