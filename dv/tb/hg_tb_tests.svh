@@ -2380,6 +2380,10 @@ class hg_test_runner;
         hg_set_burst_tests bursts = new(tests);
         bursts.run(name);
       end
+      "walker_far_set", "walker_far_sets": begin
+        hg_walker_tests walker = new(tests);
+        walker.run(name);
+      end
       default: tb_error($sformatf("unknown test %s", name));
     endcase
     report(name, tests);

@@ -1,0 +1,263 @@
+localparam int unsigned WalkerCycleNs = 14000;
+localparam int WalkerFirstStream = 960;
+localparam int WalkerStreams = 3;
+localparam int unsigned WalkerMaxLen = 300;
+localparam int WalkerEgress = 3;
+localparam int WalkerSecondEgress = 5;
+
+// windows and arrivals of the three streams, the same in both banks
+localparam int unsigned WalkerOpen[WalkerStreams] = '{1000, 2000, 8400};
+localparam int unsigned WalkerClose[WalkerStreams] = '{2500, 3500, 8600};
+localparam int unsigned WalkerArrival[WalkerStreams] = '{1700, 2700, 8500};
+
+// entry offsets by stream; bank 1 puts stream 1 first, so a landing at 6,400 ns passes
+// another entry in each bank
+localparam int unsigned WalkerOffsets[2][2][WalkerStreams] = '{
+    '{'{6000, 8000, 10000}, '{5700, 7700, 9700}},
+    '{'{8800, 4700, 11000}, '{8500, 4600, 10700}}
+};
+
+// A far set moves the cycle number by 3 x 2^29 and a few cycles. since, 2^30 cycles behind
+// the old cycle number outside a retire interval, is then ahead of the new one as a signed
+// 32-bit difference.
+localparam longint WalkerFarCycles = 64'd3 << 29;
+
+// sets are performed this far into a cycle, ahead of every entry
+localparam int unsigned WalkerSetNs = 1500;
+
+// landing offsets: past two entries of every bank 0 table, and past one entry of every table
+localparam int unsigned WalkerLandLate = 7900;
+localparam int unsigned WalkerLandEarly = 6400;
+
+class hg_walker_tests extends hg_set_burst_tests;
+  int      egress_ports[$];
+  int      walker_streams[$];
+  int      far_sets;
+  int      back_sets;
+  string   landings;
+
+  function new(hg_tests base);
+    super.new(base);
+  endfunction
+
+  task run(string name);
+    case (name)
+      "walker_far_set": run_far_set();
+      "walker_far_sets": run_far_sets();
+      default: tb_error($sformatf("unknown walker test %s", name));
+    endcase
+  endtask
+
+  function int walker_stream(int k);
+    return WalkerFirstStream + k;
+  endfunction
+
+  function real walker_start(longint cycle);
+    return tt_cases.tt.cycle_start(cycle);
+  endfunction
+
+  // the model's table of one port and bank, in offset order
+  function void walker_table(int bank, int port);
+    int slot = port == WalkerEgress ? 0 : 1;
+    hg_tt_entry_t entries[$];
+    for (int k = 0; k < WalkerStreams; k++) begin
+      hg_tt_entry_t entry = '{offset: WalkerOffsets[bank][slot][k], stream: walker_stream(k),
+                              next_cycle: 1'b0};
+      int index = entries.size();
+      while (index > 0 && entries[index-1].offset > entry.offset) index--;
+      entries.insert(index, entry);
+    end
+    tt_cases.tt.tables[bank][port] = entries;
+  endfunction
+
+  // three TT streams from ports 0 to 2 to the egress ports, records in both banks and the
+  // tables of bank 0; bank 1 keeps empty tables
+  task walker_setup(int ports[$]);
+    bit [8:0] mask = '0;
+    egress_ports = ports;
+    foreach (ports[i]) mask[ports[i]] = 1'b1;
+    tt_cases = new(tests);
+    tt_cases.setup(WalkerCycleNs);
+    clock.measure_delays();
+    clock.calibrate();
+    mark_edges();
+    env.model.exact_clock = clock;
+
+    for (int bank = 0; bank < 2; bank++)
+      for (int k = 0; k < WalkerStreams; k++)
+        tt_cases.sched.add_tt_stream(bank, walker_stream(k), mask, WalkerMaxLen, WalkerOpen[k],
+                                     WalkerClose[k], stream_mac(walker_stream(k)));
+    for (int k = 0; k < WalkerStreams; k++) walker_streams.push_back(walker_stream(k));
+    foreach (ports[i]) walker_table(0, ports[i]);
+    tt_cases.sched.load_tables(0);
+    tt_cases.sched.validate_and_compare(0);
+  endtask
+
+  // one TT frame of each chosen stream in its window of a cycle
+  function void send_cycle(longint cycle, bit [WalkerStreams-1:0] chosen);
+    for (int k = 0; k < WalkerStreams; k++) begin
+      hg_frame frame;
+      if (!chosen[k]) continue;
+      frame = env.make_frame(stream_mac(walker_stream(k)), k, 80 + 40 * k);
+      tt_cases.send_tt_at(k, frame, walker_start(cycle) + real'(WalkerArrival[k]));
+    end
+  endfunction
+
+  // A TIME_SET performed WalkerSetNs into cycle from that puts the time at offset ns into
+  // cycle to. The model handles the entries before it and seeks once the position is valid.
+  task land(longint from, longint to, int unsigned offset, string what);
+    longint unsigned target = 64'(to) * WalkerCycleNs + offset;
+    longint performed;
+    if (env.model.ns_at($realtime) > walker_start(from) + 1000.0)
+      tb_error($sformatf("%s: the set is due in cycle %0d, already %.0f ns in", what, from,
+                         env.model.ns_at($realtime) - walker_start(from)));
+    tt_cases.wait_ns(walker_start(from) + 1000.0);
+    tt_cases.tt.advance_all(env.model.ns_at($realtime));
+    foreach (tt_cases.tt.cursor_valid[port]) tt_cases.tt.cursor_valid[port] = 1'b0;
+    performed = clock.cycle_reaching(64'(from) * WalkerCycleNs + WalkerSetNs);
+    tb_info($sformatf("%s: cycle %0d to %0d ns into cycle %0d (number 0x%08x)", what, from,
+                      offset, to, tt_cases.tt.cycle_number(to)));
+    set_time_at(target, performed, what);
+    tt_cases.tt.seek(real'(target) + 200.0);
+    wait_cycle_valid(what);
+  endtask
+
+  // a far set from cycle from, returned with the landing cycle
+  task far_set(longint from, int ahead, int unsigned offset, string what, output longint to);
+    to = from + WalkerFarCycles + ahead;
+    land(from, to, offset, what);
+    landings = {landings, landings == "" ? "" : ", ", $sformatf("3 x 2^29 + %0d", ahead)};
+    far_sets++;
+  endtask
+
+  task walker_finish();
+    tt_cases.stop_feeds();
+    tt_cases.finish(walker_streams);
+    tests.check_link_errors();
+    if (tt_cases.tt.launched.sum() != admitted_expected() || late_frames() != 0)
+      tb_error($sformatf("%0d TT frames sent and %0d counted as TT_LATE, %0d admitted by the model",
+                         tt_cases.tt.launched.sum(), late_frames(), admitted_expected()));
+  endtask
+
+  function string port_counts();
+    string text = "";
+    foreach (egress_ports[i]) begin
+      int port = egress_ports[i];
+      text = {
+        text,
+        i == 0 ? "" : "; ",
+        $sformatf(
+            "port %0d SENT %0d, TT_EMPTY %0d, TT_LATE %0d",
+            port,
+            tt_cases.tt.launched[port],
+            tt_cases.tt.empty[port].frames,
+            tt_cases.tt.late[port].frames
+        )
+      };
+    end
+    return text;
+  endfunction
+
+  // Frames of every stream in two cycles, then a far set 1,500 ns into the next cycle to
+  // 7,900 ns into a cycle 3 x 2^29 + 2 cycles on, where the seek passes two entries of the
+  // active bank 0. Bank 1 has empty tables. A frame of the third stream follows in the
+  // landing cycle and frames in two more cycles.
+  task run_far_set();
+    longint cycle;
+    longint landed;
+    walker_setup('{WalkerEgress});
+    cycle = tt_cases.tt.cycle_of(env.model.ns_at($realtime)) + 2;
+    tt_cases.sched.start(0, walker_start(cycle) + 1000.0);
+    send_cycle(cycle + 1, 3'b111);
+    send_cycle(cycle + 2, 3'b101);
+    far_set(cycle + 3, 2, WalkerLandLate, "far set", landed);
+    send_cycle(landed, 3'b100);
+    send_cycle(landed + 1, 3'b111);
+    send_cycle(landed + 2, 3'b110);
+    tt_cases.sched.stop(walker_start(landed + 3) + real'(WalkerSetNs));
+    walker_finish();
+    tests.results = $sformatf(
+        "%0d-ns cycle, one far set of %s cycles to 0x%08x; %s; worst start error (frames early/late ns) %s",
+        WalkerCycleNs,
+        landings,
+        tt_cases.tt.cycle_number(landed),
+        port_counts(),
+        tt_cases.tt.accuracy_text()
+    );
+  endtask
+
+  // The streams of walker_far_set on ports 3 and 5. Three far sets in a row, 3 x 2^29 plus
+  // one, three and four cycles ahead of the last, each followed by frames. Then bank 1 gets
+  // tables that order the streams differently and is committed. 1,500 ns into the boundary
+  // cycle, inside the retire interval, a set puts the time 6,400 ns into the cycle before the
+  // boundary, whose entries come from the retired bank 0. After the retire interval a set
+  // lands there again, and its entries come from the active bank 1, as they do after a last
+  // far set. A frame of the third stream in each landing cycle is sent by the entry of the
+  // bank that the rules give.
+  task run_far_sets();
+    hg_reconfig_api api;
+    int ahead[3] = '{1, 3, 4};
+    longint cycle;
+    longint landed;
+    longint boundary;
+    longint since_end;
+    real since_end_ns;
+    walker_setup('{WalkerEgress, WalkerSecondEgress});
+    api = new(env, tt_cases.sched);
+    cycle = tt_cases.tt.cycle_of(env.model.ns_at($realtime)) + 2;
+    tt_cases.sched.start(0, walker_start(cycle) + 1000.0);
+    send_cycle(cycle + 1, 3'b111);
+    cycle += 2;
+    foreach (ahead[i]) begin
+      far_set(cycle, ahead[i], WalkerLandLate, $sformatf("far set %0d", i + 1), landed);
+      send_cycle(landed, 3'b100);
+      send_cycle(landed + 1, i == 1 ? 3'b011 : 3'b111);
+      cycle = landed + 2;
+    end
+
+    // bank 1 with its own order, validated and committed
+    tt_cases.wait_ns(walker_start(cycle) + 1000.0);
+    foreach (egress_ports[i]) walker_table(1, egress_ports[i]);
+    tt_cases.sched.load_tables(1);
+    tt_cases.sched.validate_and_compare(1);
+    commit_next(api, 0, boundary, since_end);
+    send_cycle(boundary - 1, 3'b111);
+
+    // back into the cycle before the boundary inside the retire interval
+    land(boundary, boundary - 1, WalkerLandEarly, "set back in the retire interval");
+    back_sets++;
+    since_end_ns = env.model.ns_at(edge_at(since_end));
+    if (since_end_ns < walker_start(boundary) + 3000.0 || since_end_ns > walker_start(boundary) + 7900.0)
+      tb_error($sformatf("the retire interval ends %.0f ns into the boundary cycle after the set",
+                         since_end_ns - walker_start(boundary)));
+    send_cycle(boundary - 1, 3'b100);
+    send_cycle(boundary, 3'b111);
+    api.expect_result(SchedResultActivated, "commit");
+
+    // the same landing after the retire interval
+    land(boundary + 1, boundary - 1, WalkerLandEarly, "set back after the retire interval");
+    back_sets++;
+    send_cycle(boundary - 1, 3'b100);
+    send_cycle(boundary, 3'b101);
+
+    // a last far set with bank 1 active
+    far_set(boundary + 1, 2, WalkerLandEarly, "far set after the retire interval", landed);
+    send_cycle(landed, 3'b100);
+    send_cycle(landed + 1, 3'b111);
+    tt_cases.sched.stop(walker_start(landed + 2) + real'(WalkerSetNs));
+    walker_finish();
+    tests.results = $sformatf(
+        {
+          "%0d-ns cycle, %0d far sets of %s cycles, the last to 0x%08x, %0d sets back before ",
+          "the boundary of a commit; %s; worst start error (frames early/late ns) %s"
+        },
+        WalkerCycleNs,
+        far_sets,
+        landings,
+        tt_cases.tt.cycle_number(landed),
+        back_sets,
+        port_counts(),
+        tt_cases.tt.accuracy_text()
+    );
+  endtask
+endclass
