@@ -1319,6 +1319,39 @@ own checks.
        the one of its bank, and the admitted TT frames must be sent by the
        entries of their admission cycle. Every counter is compared with the
        model.
+   * - ``walker_far_set``
+     - The seek of the table walker after a time set that moves the cycle
+       number by 3 x 2^29 and a few cycles, with a 14,000 ns cycle. Outside a
+       retire interval ``since`` trails the cycle number by 2^30, so after
+       such a set it lies ahead of the new cycle number as a signed
+       difference, and only ``since_held`` keeps the cycle in the active bank.
+       Three TT streams from ports 0 to 2 have one entry each on port 3 in
+       bank 0, at 6,000, 8,000 and 10,000 ns, and bank 1 has empty tables. The
+       schedule is started on bank 0 without a commit. TT frames arrive in
+       their windows in two cycles, and then a ``TIME_SET`` 1,500 ns into the
+       next cycle puts the time 7,900 ns into the cycle 3 x 2^29 + 2 cycles on
+       (cycle number 0x60000008). The seek must pass over the first two
+       entries of that cycle without counting them, and the third entry must
+       send the frame of its stream that arrives after the set. TT frames
+       follow in two more cycles, and the schedule is stopped. Every egress
+       frame must start within 6.4 ns of its entry time, and ``SENT``,
+       ``TT_EMPTY`` and ``TT_LATE`` of port 3, like every other counter, must
+       match the model.
+   * - ``walker_far_sets``
+     - The streams of ``walker_far_set`` on ports 3 and 5, with the bank 0
+       entries of port 5 300 ns earlier. Three such sets follow one another,
+       3 x 2^29 plus one, three and four cycles ahead of the last, each with
+       frames in the landing cycle and the next, so the cycle number passes
+       2^32. Then bank 1 gets tables with the entries of stream 1 first, at
+       4,700 and 4,600 ns, and is committed at a boundary two cycles on.
+       1,500 ns into the boundary cycle, inside the retire interval, a
+       ``TIME_SET`` puts the time 6,400 ns into the cycle before the boundary,
+       whose entries come from the retired bank 0. After the retire interval a
+       set lands at the same place, where the entries come from the active
+       bank 1, and a last set moves 3 x 2^29 + 2 cycles ahead with bank 1
+       active. In each landing cycle a frame of the third stream must be sent
+       by that stream's entry in the bank that the rules give, and the checks
+       are those of ``walker_far_set``.
 
 Unit testbenches and proofs
 ---------------------------

@@ -5,36 +5,34 @@ localparam int unsigned WalkerMaxLen = 300;
 localparam int WalkerEgress = 3;
 localparam int WalkerSecondEgress = 5;
 
-// windows and arrivals of the three streams, the same in both banks
+// stream windows and arrivals
 localparam int unsigned WalkerOpen[WalkerStreams] = '{1000, 2000, 8400};
 localparam int unsigned WalkerClose[WalkerStreams] = '{2500, 3500, 8600};
 localparam int unsigned WalkerArrival[WalkerStreams] = '{1700, 2700, 8500};
 
-// entry offsets by stream; bank 1 puts stream 1 first, so a landing at 6,400 ns passes
-// another entry in each bank
+// entry offsets by bank, port and stream, with stream 1 first in bank 1
 localparam int unsigned WalkerOffsets[2][2][WalkerStreams] = '{
     '{'{6000, 8000, 10000}, '{5700, 7700, 9700}},
     '{'{8800, 4700, 11000}, '{8500, 4600, 10700}}
 };
 
-// A far set moves the cycle number by 3 x 2^29 and a few cycles. since, 2^30 cycles behind
-// the old cycle number outside a retire interval, is then ahead of the new one as a signed
-// 32-bit difference.
+// 3 x 2^29 cycles put since (2^30 behind the old cycle number outside a retire interval)
+// ahead of the new cycle number as a signed 32-bit difference
 localparam longint WalkerFarCycles = 64'd3 << 29;
 
-// sets are performed this far into a cycle, ahead of every entry
+// set instant, ahead of every entry
 localparam int unsigned WalkerSetNs = 1500;
 
-// landing offsets: past two entries of every bank 0 table, and past one entry of every table
+// landings past two bank 0 entries, or past the first entry of either bank
 localparam int unsigned WalkerLandLate = 7900;
 localparam int unsigned WalkerLandEarly = 6400;
 
 class hg_walker_tests extends hg_set_burst_tests;
-  int      egress_ports[$];
-  int      walker_streams[$];
-  int      far_sets;
-  int      back_sets;
-  string   landings;
+  int    egress_ports  [$];
+  int    walker_streams[$];
+  int    far_sets;
+  int    back_sets;
+  string landings;
 
   function new(hg_tests base);
     super.new(base);
@@ -56,13 +54,16 @@ class hg_walker_tests extends hg_set_burst_tests;
     return tt_cases.tt.cycle_start(cycle);
   endfunction
 
-  // the model's table of one port and bank, in offset order
+  // model table in offset order
   function void walker_table(int bank, int port);
     int slot = port == WalkerEgress ? 0 : 1;
     hg_tt_entry_t entries[$];
     for (int k = 0; k < WalkerStreams; k++) begin
-      hg_tt_entry_t entry = '{offset: WalkerOffsets[bank][slot][k], stream: walker_stream(k),
-                              next_cycle: 1'b0};
+      hg_tt_entry_t entry = '{
+          offset: WalkerOffsets[bank][slot][k],
+          stream: walker_stream(k),
+          next_cycle: 1'b0
+      };
       int index = entries.size();
       while (index > 0 && entries[index-1].offset > entry.offset) index--;
       entries.insert(index, entry);
@@ -70,8 +71,7 @@ class hg_walker_tests extends hg_set_burst_tests;
     tt_cases.tt.tables[bank][port] = entries;
   endfunction
 
-  // three TT streams from ports 0 to 2 to the egress ports, records in both banks and the
-  // tables of bank 0; bank 1 keeps empty tables
+  // streams, records and bank 0 tables
   task walker_setup(int ports[$]);
     bit [8:0] mask = '0;
     egress_ports = ports;
@@ -93,7 +93,7 @@ class hg_walker_tests extends hg_set_burst_tests;
     tt_cases.sched.validate_and_compare(0);
   endtask
 
-  // one TT frame of each chosen stream in its window of a cycle
+  // one frame per chosen stream
   function void send_cycle(longint cycle, bit [WalkerStreams-1:0] chosen);
     for (int k = 0; k < WalkerStreams; k++) begin
       hg_frame frame;
@@ -103,8 +103,7 @@ class hg_walker_tests extends hg_set_burst_tests;
     end
   endfunction
 
-  // A TIME_SET performed WalkerSetNs into cycle from that puts the time at offset ns into
-  // cycle to. The model handles the entries before it and seeks once the position is valid.
+  // set from cycle from to offset ns into cycle to
   task land(longint from, longint to, int unsigned offset, string what);
     longint unsigned target = 64'(to) * WalkerCycleNs + offset;
     longint performed;
@@ -113,6 +112,9 @@ class hg_walker_tests extends hg_set_burst_tests;
                          env.model.ns_at($realtime) - walker_start(from)));
     tt_cases.wait_ns(walker_start(from) + 1000.0);
     tt_cases.tt.advance_all(env.model.ns_at($realtime));
+
+    // the model's cursors stay invalid until its seek, because an egress event in between
+    // would advance them across the whole jump
     foreach (tt_cases.tt.cursor_valid[port]) tt_cases.tt.cursor_valid[port] = 1'b0;
     performed = clock.cycle_reaching(64'(from) * WalkerCycleNs + WalkerSetNs);
     tb_info($sformatf("%s: cycle %0d to %0d ns into cycle %0d (number 0x%08x)", what, from,
@@ -122,7 +124,7 @@ class hg_walker_tests extends hg_set_burst_tests;
     wait_cycle_valid(what);
   endtask
 
-  // a far set from cycle from, returned with the landing cycle
+  // far set, landing cycle returned
   task far_set(longint from, int ahead, int unsigned offset, string what, output longint to);
     to = from + WalkerFarCycles + ahead;
     land(from, to, offset, what);
@@ -134,10 +136,20 @@ class hg_walker_tests extends hg_set_burst_tests;
     tt_cases.stop_feeds();
     tt_cases.finish(walker_streams);
     tests.check_link_errors();
-    if (tt_cases.tt.launched.sum() != admitted_expected() || late_frames() != 0)
-      tb_error($sformatf("%0d TT frames sent and %0d counted as TT_LATE, %0d admitted by the model",
-                         tt_cases.tt.launched.sum(), late_frames(), admitted_expected()));
+    if (tt_cases.tt.launched.sum() != copies_expected() || late_frames() != 0)
+      tb_error($sformatf("%0d TT frames sent and %0d counted as TT_LATE, %0d copies admitted",
+                         tt_cases.tt.launched.sum(), late_frames(), copies_expected()));
   endtask
+
+  // admitted copies, one per egress port
+  function int copies_expected();
+    int count = 0;
+    foreach (env.model.expects[i])
+    if (env.model.expects[i].class_code == ClassTt
+        && env.model.expects[i].final_reason == ReasonForwarded)
+      count += $countones(env.model.expects[i].mask);
+    return count;
+  endfunction
 
   function string port_counts();
     string text = "";
@@ -158,10 +170,7 @@ class hg_walker_tests extends hg_set_burst_tests;
     return text;
   endfunction
 
-  // Frames of every stream in two cycles, then a far set 1,500 ns into the next cycle to
-  // 7,900 ns into a cycle 3 x 2^29 + 2 cycles on, where the seek passes two entries of the
-  // active bank 0. Bank 1 has empty tables. A frame of the third stream follows in the
-  // landing cycle and frames in two more cycles.
+  // one far set, bank 1 empty
   task run_far_set();
     longint cycle;
     longint landed;
@@ -177,7 +186,10 @@ class hg_walker_tests extends hg_set_burst_tests;
     tt_cases.sched.stop(walker_start(landed + 3) + real'(WalkerSetNs));
     walker_finish();
     tests.results = $sformatf(
-        "%0d-ns cycle, one far set of %s cycles to 0x%08x; %s; worst start error (frames early/late ns) %s",
+        {
+          "%0d-ns cycle, one far set of %s cycles to 0x%08x; %s; ",
+          "worst start error (frames early/late ns) %s"
+        },
         WalkerCycleNs,
         landings,
         tt_cases.tt.cycle_number(landed),
@@ -186,14 +198,7 @@ class hg_walker_tests extends hg_set_burst_tests;
     );
   endtask
 
-  // The streams of walker_far_set on ports 3 and 5. Three far sets in a row, 3 x 2^29 plus
-  // one, three and four cycles ahead of the last, each followed by frames. Then bank 1 gets
-  // tables that order the streams differently and is committed. 1,500 ns into the boundary
-  // cycle, inside the retire interval, a set puts the time 6,400 ns into the cycle before the
-  // boundary, whose entries come from the retired bank 0. After the retire interval a set
-  // lands there again, and its entries come from the active bank 1, as they do after a last
-  // far set. A frame of the third stream in each landing cycle is sent by the entry of the
-  // bank that the rules give.
+  // far sets, then sets back before a commit's boundary inside and after its retire interval
   task run_far_sets();
     hg_reconfig_api api;
     int ahead[3] = '{1, 3, 4};
@@ -215,7 +220,7 @@ class hg_walker_tests extends hg_set_burst_tests;
       cycle = landed + 2;
     end
 
-    // bank 1 with its own order, validated and committed
+    // bank 1 in its own order
     tt_cases.wait_ns(walker_start(cycle) + 1000.0);
     foreach (egress_ports[i]) walker_table(1, egress_ports[i]);
     tt_cases.sched.load_tables(1);
@@ -223,24 +228,27 @@ class hg_walker_tests extends hg_set_burst_tests;
     commit_next(api, 0, boundary, since_end);
     send_cycle(boundary - 1, 3'b111);
 
-    // back into the cycle before the boundary inside the retire interval
+    // set back, retire interval
     land(boundary, boundary - 1, WalkerLandEarly, "set back in the retire interval");
     back_sets++;
+
+    // retire interval ends after the entries of the landing cycle
     since_end_ns = env.model.ns_at(edge_at(since_end));
-    if (since_end_ns < walker_start(boundary) + 3000.0 || since_end_ns > walker_start(boundary) + 7900.0)
+    if (since_end_ns < walker_start(boundary) + 3000.0
+        || since_end_ns > walker_start(boundary) + 7900.0)
       tb_error($sformatf("the retire interval ends %.0f ns into the boundary cycle after the set",
                          since_end_ns - walker_start(boundary)));
     send_cycle(boundary - 1, 3'b100);
     send_cycle(boundary, 3'b111);
     api.expect_result(SchedResultActivated, "commit");
 
-    // the same landing after the retire interval
+    // set back after it
     land(boundary + 1, boundary - 1, WalkerLandEarly, "set back after the retire interval");
     back_sets++;
     send_cycle(boundary - 1, 3'b100);
     send_cycle(boundary, 3'b101);
 
-    // a last far set with bank 1 active
+    // far set, bank 1 active
     far_set(boundary + 1, 2, WalkerLandEarly, "far set after the retire interval", landed);
     send_cycle(landed, 3'b100);
     send_cycle(landed + 1, 3'b111);
