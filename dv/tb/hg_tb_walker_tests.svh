@@ -33,6 +33,7 @@ class hg_walker_tests extends hg_set_burst_tests;
   int    far_sets;
   int    back_sets;
   string landings;
+  int    checks;
 
   function new(hg_tests base);
     super.new(base);
@@ -132,6 +133,29 @@ class hg_walker_tests extends hg_set_burst_tests;
     far_sets++;
   endtask
 
+  // TT_EMPTY of every egress port against the model, outside the handling of any entry
+  task check_empty(string what);
+    tt_cases.tt.advance_all(env.model.ns_at($realtime));
+    foreach (egress_ports[i]) begin
+      hg_counter_t counter;
+      int port = egress_ports[i];
+      env.api.read_counter(1, EgressKinds * port + KindTtEmpty, counter);
+      if (counter.frames != tt_cases.tt.empty[port].frames)
+        tb_error($sformatf("%s: port %0d TT_EMPTY %0d, expected %0d", what, port, counter.frames,
+                           tt_cases.tt.empty[port].frames));
+    end
+    checks++;
+  endtask
+
+  // frames of the third stream in the landing cycle and of the chosen ones in the next,
+  // TT_EMPTY checked before the entries of the next
+  task after_landing(longint landed, bit [WalkerStreams-1:0] chosen, string what);
+    send_cycle(landed, 3'b100);
+    send_cycle(landed + 1, chosen);
+    tt_cases.wait_ns(walker_start(landed + 1) + 500.0);
+    check_empty(what);
+  endtask
+
   task walker_finish();
     tt_cases.stop_feeds();
     tt_cases.finish(walker_streams);
@@ -180,20 +204,20 @@ class hg_walker_tests extends hg_set_burst_tests;
     send_cycle(cycle + 1, 3'b111);
     send_cycle(cycle + 2, 3'b101);
     far_set(cycle + 3, 2, WalkerLandLate, "far set", landed);
-    send_cycle(landed, 3'b100);
-    send_cycle(landed + 1, 3'b111);
+    after_landing(landed, 3'b111, "far set");
     send_cycle(landed + 2, 3'b110);
     tt_cases.sched.stop(walker_start(landed + 3) + real'(WalkerSetNs));
     walker_finish();
     tests.results = $sformatf(
         {
-          "%0d-ns cycle, one far set of %s cycles to 0x%08x; %s; ",
-          "worst start error (frames early/late ns) %s"
+          "%0d-ns cycle, one far set of %s cycles to 0x%08x; %s; TT_EMPTY checked after %0d ",
+          "landing; worst start error (frames early/late ns) %s"
         },
         WalkerCycleNs,
         landings,
         tt_cases.tt.cycle_number(landed),
         port_counts(),
+        checks,
         tt_cases.tt.accuracy_text()
     );
   endtask
@@ -214,9 +238,9 @@ class hg_walker_tests extends hg_set_burst_tests;
     send_cycle(cycle + 1, 3'b111);
     cycle += 2;
     foreach (ahead[i]) begin
-      far_set(cycle, ahead[i], WalkerLandLate, $sformatf("far set %0d", i + 1), landed);
-      send_cycle(landed, 3'b100);
-      send_cycle(landed + 1, i == 1 ? 3'b011 : 3'b111);
+      string what = $sformatf("far set %0d", i + 1);
+      far_set(cycle, ahead[i], WalkerLandLate, what, landed);
+      after_landing(landed, i == 1 ? 3'b011 : 3'b111, what);
       cycle = landed + 2;
     end
 
@@ -238,26 +262,24 @@ class hg_walker_tests extends hg_set_burst_tests;
         || since_end_ns > walker_start(boundary) + 7900.0)
       tb_error($sformatf("the retire interval ends %.0f ns into the boundary cycle after the set",
                          since_end_ns - walker_start(boundary)));
-    send_cycle(boundary - 1, 3'b100);
-    send_cycle(boundary, 3'b111);
+    after_landing(boundary - 1, 3'b111, "set back in the retire interval");
     api.expect_result(SchedResultActivated, "commit");
 
     // set back after it
     land(boundary + 1, boundary - 1, WalkerLandEarly, "set back after the retire interval");
     back_sets++;
-    send_cycle(boundary - 1, 3'b100);
-    send_cycle(boundary, 3'b101);
+    after_landing(boundary - 1, 3'b101, "set back after the retire interval");
 
     // far set, bank 1 active
     far_set(boundary + 1, 2, WalkerLandEarly, "far set after the retire interval", landed);
-    send_cycle(landed, 3'b100);
-    send_cycle(landed + 1, 3'b111);
+    after_landing(landed, 3'b111, "far set after the retire interval");
     tt_cases.sched.stop(walker_start(landed + 2) + real'(WalkerSetNs));
     walker_finish();
     tests.results = $sformatf(
         {
           "%0d-ns cycle, %0d far sets of %s cycles, the last to 0x%08x, %0d sets back before ",
-          "the boundary of a commit; %s; worst start error (frames early/late ns) %s"
+          "the boundary of a commit; %s; TT_EMPTY checked after %0d landings; worst start ",
+          "error (frames early/late ns) %s"
         },
         WalkerCycleNs,
         far_sets,
@@ -265,6 +287,7 @@ class hg_walker_tests extends hg_set_burst_tests;
         tt_cases.tt.cycle_number(landed),
         back_sets,
         port_counts(),
+        checks,
         tt_cases.tt.accuracy_text()
     );
   endtask
