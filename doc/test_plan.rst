@@ -1336,7 +1336,8 @@ own checks.
        follow in two more cycles, and the schedule is stopped. Every egress
        frame must start within 6.4 ns of its entry time, and ``SENT``,
        ``TT_EMPTY`` and ``TT_LATE`` of port 3, like every other counter, must
-       match the model.
+       match the model. ``TT_EMPTY`` is also compared with the model 500 ns
+       into the cycle after the landing, before its first entry.
    * - ``walker_far_sets``
      - The streams of ``walker_far_set`` on ports 3 and 5, with the bank 0
        entries of port 5 300 ns earlier. Three such sets follow one another,
