@@ -65,7 +65,10 @@ export TNS_END_PERCENT = 100
 # hg_ingress_port holds 16 of the same fakeregfile_32x46 and gets the same.
 # hg_policer, with 32 register files, still overflowed in global routing
 # after 40 extra iterations at the general settings, so it gets the same too.
-ifneq ($(filter $(UNIT),hg_mac hg_ingress_port hg_policer),)
+# hg_egress_lane ended detailed routing at the general settings with one
+# end-of-line spacing violation on M4 between two read data pins of its entry
+# table, so it gets the same as well.
+ifneq ($(filter $(UNIT),hg_mac hg_ingress_port hg_policer hg_egress_lane),)
 export CORE_UTILIZATION = 20
 export PLACE_DENSITY = 0.45
 export MACRO_PLACE_HALO = 8 4
