@@ -48,13 +48,6 @@ module hg_ingress_lookup
     logic before_since;
   } bank_terms_t;
 
-  typedef struct packed {
-    logic        known;
-    logic        bank;
-    logic [31:0] ns;
-    logic [31:0] continuous_ns;
-  } bank_entry_t;
-
   // Since is compared only while it is held. Outside a retire interval it
   // trails the cycle number of the time bus, which means nothing while the
   // position is invalid.
@@ -68,6 +61,8 @@ module hg_ingress_lookup
   endfunction
 
   // arrival time of each frame, in start order
+  logic        converted_valid;
+  hg_arrival_t converted;
   logic        arrival_valid;
   hg_arrival_t arrival;
 
@@ -84,8 +79,21 @@ module hg_ingress_lookup
       .host_stepped_i      (host_stamp_i.stepped),
       .host_ns_i           (host_stamp_i.ns),
       .host_continuous_ns_i(host_stamp_i.continuous_ns),
-      .valid_o             (arrival_valid),
-      .arrival_o           (arrival)
+      .valid_o             (converted_valid),
+      .arrival_o           (converted)
+  );
+
+  // cycle position of each arrival, released in start order
+  hg_arrival_cycle #(
+      .FRAMES(FRAMES)
+  ) u_place (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cycle_len_ns_i(timebus_i.cycle_len_ns),
+      .valid_i       (converted_valid),
+      .arrival_i     (converted),
+      .valid_o       (arrival_valid),
+      .arrival_o     (arrival)
   );
 
   // bank of the arrival cycle
@@ -93,10 +101,6 @@ module hg_ingress_lookup
   hg_cycle_num_t from_since;
   logic          bank_valid_q;
   bank_terms_t   bank_terms_q;
-  logic          arrival_placed_q;
-  logic [31:0]   arrival_ns_q;
-  logic [31:0]   arrival_continuous_q;
-  bank_entry_t   bank_entry;
 
   assign from_pending = arrival.cycle_num - epoch_i.pending_cycle;
   assign from_since   = arrival.cycle_num - epoch_i.since_cycle;
@@ -118,26 +122,12 @@ module hg_ingress_lookup
       bank_terms_q.since_held    <= epoch_i.since_held;
       bank_terms_q.after_pending <= !from_pending[HG_CYCLE_NUM_W-1];
       bank_terms_q.before_since  <= from_since[HG_CYCLE_NUM_W-1];
-      arrival_placed_q           <= arrival.cycle_valid;
-      arrival_ns_q               <= arrival.ns[31:0];
-      arrival_continuous_q       <= arrival.continuous_ns[31:0];
     end
   end
 
-  // Without a valid position the bank is left open only when it depends on
-  // the cycle, that is while a commit is pending or since is held.
-  always_comb begin
-    bank_entry.known = arrival_placed_q || !bank_terms_q.running
-                       || !(bank_terms_q.pending || bank_terms_q.since_held);
-    bank_entry.bank = choose_bank(bank_terms_q);
-    bank_entry.ns = arrival_ns_q;
-    bank_entry.continuous_ns = arrival_continuous_q;
-  end
-
-  // lookup requests, each sent once the bank of its frame is known
+  // lookup requests, each sent with the bank of its frame
   hg_ingress_request_t                       request_head;
   logic                                      requests_empty;
-  bank_entry_t                               lookup_entry;
   logic                                      lookup_banks_empty;
   logic                                      lookup_bank;
   logic                                      lookup_taken;
@@ -157,73 +147,19 @@ module hg_ingress_lookup
   );
 
   hg_ingress_fifo #(
-      .WIDTH($bits(bank_entry_t)),
+      .WIDTH(1),
       .DEPTH(FRAMES)
   ) u_lookup_banks (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .push_i (bank_valid_q),
-      .data_i (bank_entry),
+      .data_i (choose_bank(bank_terms_q)),
       .pop_i  (lookup_taken),
-      .data_o (lookup_entry),
+      .data_o (lookup_bank),
       .empty_o(lookup_banks_empty)
   );
 
-  // an open bank at the head waits for the arrival's position
-  logic          place_request;
-  logic          place_done;
-  hg_cycle_num_t place_num;
-  // only the cycle number decides the bank
-  /* verilator lint_off UNUSEDSIGNAL */
-  hg_cycle_ns_t  place_ns;
-  /* verilator lint_on UNUSEDSIGNAL */
-  hg_cycle_num_t placed_from_pending;
-  hg_cycle_num_t placed_from_since;
-  logic          placed_q;
-  bank_terms_t   placed_terms_q;
-
-  assign place_request = !lookup_banks_empty && !lookup_entry.known && !placed_q;
-
-  hg_arrival_cycle u_place (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .timebus_i      (timebus_i),
-      .request_i      (place_request),
-      .ns_i           (lookup_entry.ns),
-      .continuous_ns_i(lookup_entry.continuous_ns),
-      .done_o         (place_done),
-      .cycle_num_o    (place_num),
-      .cycle_ns_o     (place_ns)
-  );
-
-  assign placed_from_pending = place_num - epoch_i.pending_cycle;
-  assign placed_from_since   = place_num - epoch_i.since_cycle;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      placed_q <= 1'b0;
-    end else if (place_done) begin
-      placed_q <= 1'b1;
-    end else if (lookup_taken) begin
-      placed_q <= 1'b0;
-    end
-  end
-
-  // the epoch state of the cycle in which the position is known
-  always_ff @(posedge clk_i) begin
-    if (place_done) begin
-      placed_terms_q.running       <= epoch_i.running;
-      placed_terms_q.active        <= epoch_i.active;
-      placed_terms_q.pending       <= epoch_i.pending;
-      placed_terms_q.since_held    <= epoch_i.since_held;
-      placed_terms_q.after_pending <= !placed_from_pending[HG_CYCLE_NUM_W-1];
-      placed_terms_q.before_since  <= placed_from_since[HG_CYCLE_NUM_W-1];
-    end
-  end
-
-  assign lookup_bank    = lookup_entry.known ? lookup_entry.bank : choose_bank(placed_terms_q);
-  assign lookup_valid_o = !requests_empty && !lookup_banks_empty
-                          && (lookup_entry.known || placed_q);
+  assign lookup_valid_o = !requests_empty && !lookup_banks_empty;
   assign lookup_taken   = lookup_valid_o && lookup_ready_i;
 
   always_comb begin
@@ -251,11 +187,5 @@ module hg_ingress_lookup
   `HG_ASSERT(a_request_stable, clk_i, rst_ni,
              lookup_valid_o && !lookup_ready_i |=> lookup_valid_o && $stable(lookup_req_o))
   `HG_INVARIANT(a_requests_bounded, clk_i, rst_ni, 32'(requests_q) <= REQUESTS)
-  // a bank other than the active one comes only from a valid position
-  `HG_ASSERT_IMPLIES(a_bank_position_valid, clk_i, rst_ni,
-                     bank_valid_q && bank_entry.known && bank_entry.bank != bank_terms_q.active,
-                     arrival_placed_q)
-  `HG_INVARIANT(a_placed_only_open, clk_i, rst_ni,
-                !placed_q || (!lookup_banks_empty && !lookup_entry.known))
 
 endmodule

@@ -53,9 +53,11 @@ module hg_ingress_port
   localparam int unsigned FRAMES = IS_HOST ? 16 : 8;
   localparam int unsigned FRAME_COUNT_W = $clog2(FRAMES + 1);
   // Lookup requests wait for the bank of their arrival cycle, which is known
-  // about ten cycles after the start word. The host needs a third entry to
-  // keep one frame every eight cycles while the arbiter serves other ports.
-  localparam int unsigned REQUESTS = IS_HOST ? 3 : 2;
+  // about 11 cycles after the start word, or about 77 when the position was
+  // invalid at the conversion. Three entries keep a link at line rate in
+  // either case and the host at one frame every eight cycles while the
+  // arbiter serves other ports.
+  localparam int unsigned REQUESTS = 3;
   localparam int unsigned WORD_COUNT_W = 12;
   localparam int unsigned STAGING_W = $clog2(STAGING_BEATS);
   localparam int unsigned OCCUPANCY_W = STAGING_W + 1;
@@ -312,7 +314,6 @@ module hg_ingress_port
   logic             record_ready;
   hg_eof_rec_t      record_q;
   logic             record_valid_q;
-  hg_arrival_t      record_arrival;
 
   hg_ingress_fifo #(
       .WIDTH($bits(hg_ingress_info_t)),
@@ -366,58 +367,6 @@ module hg_ingress_port
       .empty_o(chain_empty)
   );
 
-  // A TT frame converted without a valid position waits here for it, so the
-  // window check and the admission cycle never see an unknown position.
-  logic          tt_unplaced;
-  logic          place_done;
-  hg_cycle_num_t place_num;
-  hg_cycle_ns_t  place_ns;
-  logic          placed_q;
-  hg_cycle_num_t placed_num_q;
-  hg_cycle_ns_t  placed_ns_q;
-
-  assign tt_unplaced = !frame_empty && !arrival_empty && !response_empty
-                       && frame_info.status == HG_RX_OK && response.hit && response.rec.valid
-                       && response.rec.tclass == HG_TC_TT && !frame_arrival.cycle_valid;
-
-  hg_arrival_cycle u_place (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .timebus_i      (timebus_i),
-      .request_i      (tt_unplaced && !placed_q),
-      .ns_i           (frame_arrival.ns[31:0]),
-      .continuous_ns_i(frame_arrival.continuous_ns[31:0]),
-      .done_o         (place_done),
-      .cycle_num_o    (place_num),
-      .cycle_ns_o     (place_ns)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      placed_q <= 1'b0;
-    end else if (place_done) begin
-      placed_q <= 1'b1;
-    end else if (retire) begin
-      placed_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (place_done) begin
-      placed_num_q <= place_num;
-      placed_ns_q  <= place_ns;
-    end
-  end
-
-  always_comb begin
-    record_arrival = frame_arrival;
-    if (placed_q) begin
-      record_arrival.cycle_valid = 1'b1;
-      record_arrival.cycle_num   = placed_num_q;
-      record_arrival.cycle_ns    = placed_ns_q;
-    end
-  end
-
   // end records, in frame order; a sync record waits for room in its queue
   logic                              sync_push;
   logic                              sync_room;
@@ -428,7 +377,7 @@ module hg_ingress_port
 
   assign response_write = response.hit && response.rec.valid;
   assign record_ready   = !frame_empty && !arrival_empty && !frame_banks_empty && !response_empty
-                          && sync_fields_ready && (!tt_unplaced || placed_q)
+                          && sync_fields_ready
                           && (!response_write || !chain_empty);
   assign sync_push = sync_frame && frame_info.status == HG_RX_OK && response.hit;
   assign sync_room = 32'(sync_count_q) < SYNC_RECORDS;
@@ -481,7 +430,7 @@ module hg_ingress_port
       record_q.epoch   <= frame_bank;
       record_q.length  <= frame_info.length;
       record_q.chain   <= response_write ? chain : '0;
-      record_q.arrival <= record_arrival;
+      record_q.arrival <= frame_arrival;
     end
   end
 
@@ -544,6 +493,5 @@ module hg_ingress_port
   `HG_ASSERT(a_lookup_in_flight, clk_i, rst_ni, lookup_valid_o |-> frames_q != '0)
   `HG_INVARIANT(a_frames_bounded, clk_i, rst_ni, 32'(frames_q) <= FRAMES)
   `HG_INVARIANT(a_stepped_bounded, clk_i, rst_ni, stepped_frames_q <= frames_q)
-  `HG_INVARIANT(a_placed_only_tt, clk_i, rst_ni, !placed_q || tt_unplaced)
 
 endmodule

@@ -1,126 +1,257 @@
 module hg_arrival_cycle
   import hg_pkg::*;
-(
+#(
+    parameter int unsigned FRAMES = 8
+) (
     input logic clk_i,
     // disable iff in the assertions samples the reset as a plain signal
     /* verilator lint_off SYNCASYNCNET */
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    // only the cycle fields and the low words of both times are used
-    /* verilator lint_off UNUSEDSIGNAL */
-    input hg_timebus_t timebus_i,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input hg_cycle_ns_t cycle_len_ns_i,
 
-    // held until done, with the arrival's times
-    input logic        request_i,
-    input logic [31:0] ns_i,
-    input logic [31:0] continuous_ns_i,
+    input logic        valid_i,
+    input hg_arrival_t arrival_i,
 
-    output logic          done_o,
-    output hg_cycle_num_t cycle_num_o,
-    output hg_cycle_ns_t  cycle_ns_o
+    output logic        valid_o,
+    output hg_arrival_t arrival_o
 );
 
   `include "hg_assert.svh"
 
-  localparam int unsigned WORD_W = 32;
-  localparam int unsigned SPAN_W = WORD_W + 2;
+  // A lane is taken for 66 core cycles per arrival, so three lanes place one
+  // every 22 core cycles, well inside the 35.4 core cycles between 64-byte
+  // frames at line rate.
+  localparam int unsigned LANES = 3;
+  localparam int unsigned LANE_W = $clog2(LANES);
+  localparam int unsigned WAITING = (FRAMES > LANES) ? FRAMES - LANES : 1;
+  localparam int unsigned COUNT_W = $clog2(FRAMES + 1);
 
-  typedef logic [WORD_W-1:0] word_t;
-  typedef logic signed [SPAN_W-1:0] span_t;
+  typedef logic [LANE_W-1:0] lane_t;
 
-  typedef enum logic [2:0] {
-    PLACE_IDLE,
-    PLACE_AGE,
-    PLACE_CHOOSE,
-    PLACE_OFFSET,
-    PLACE_BORROW
-  } place_e;
+  typedef struct packed {
+    hg_ns_t       ns;
+    hg_cycle_ns_t length;
+  } dividend_t;
 
-  place_e        state_q;
-  word_t         now_q;
-  word_t         arrival_q;
-  word_t         continuous_now_q;
-  word_t         continuous_arrival_q;
-  word_t         age_q;
-  word_t         continuous_age_q;
-  hg_cycle_num_t num_q;
-  hg_cycle_ns_t  ns_q;
-  hg_cycle_ns_t  len_q;
-  span_t         offset_q;
-  logic          done;
+  function automatic lane_t next_lane(lane_t lane);
+    return (32'(lane) == LANES - 1) ? '0 : lane + 1'b1;
+  endfunction
 
-  assign done = state_q == PLACE_BORROW && !offset_q[SPAN_W-1];
+  // An arrival converted on a valid position keeps it. Otherwise it is the
+  // arrival time divided by the cycle length, which is zero while the length is.
+  logic incoming_placed;
+
+  assign incoming_placed = arrival_i.cycle_valid || cycle_len_ns_i == '0;
+
+  // arrivals in conversion order
+  logic        queue_push;
+  logic        queue_pop;
+  logic        queue_empty;
+  hg_arrival_t queue_entry;
+  hg_arrival_t head;
+  logic        bypass;
+
+  always_comb begin
+    queue_entry             = arrival_i;
+    queue_entry.cycle_valid = incoming_placed;
+  end
+
+  assign bypass     = valid_i && incoming_placed && queue_empty;
+  assign queue_push = valid_i && !bypass;
+
+  hg_ingress_fifo #(
+      .WIDTH($bits(hg_arrival_t)),
+      .DEPTH(FRAMES)
+  ) u_queue (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (queue_push),
+      .data_i (queue_entry),
+      .pop_i  (queue_pop),
+      .data_o (head),
+      .empty_o(queue_empty)
+  );
+
+  // lanes, started and released in conversion order
+  logic          lane_busy_q    [LANES];
+  logic          lane_finished_q[LANES];
+  logic          lane_start     [LANES];
+  logic          lane_done      [LANES];
+  hg_cycle_num_t lane_quotient  [LANES];
+  hg_cycle_ns_t  lane_remainder [LANES];
+  lane_t         start_lane_q;
+  lane_t         release_lane_q;
+  logic          result_ready;
+  logic          lane_release;
+  logic          lane_free;
+  logic          start;
+  logic          start_direct;
+  logic          start_waiting;
+  dividend_t     incoming;
+  dividend_t     dividend;
+
+  assign result_ready = lane_done[release_lane_q] || lane_finished_q[release_lane_q];
+  assign queue_pop    = !queue_empty && (head.cycle_valid || result_ready);
+  assign lane_release = queue_pop && !head.cycle_valid;
+
+  assign lane_free = !lane_busy_q[start_lane_q];
+
+  // arrivals waiting for a lane
+  logic                    waiting_push;
+  logic                    waiting_empty;
+  dividend_t               waiting_head;
+  logic      [COUNT_W-1:0] waiting_q;
+
+  assign start_waiting = !waiting_empty && lane_free;
+  assign start_direct  = valid_i && !incoming_placed && waiting_empty && lane_free;
+  assign waiting_push  = valid_i && !incoming_placed && !start_direct;
+  assign start         = start_waiting || start_direct;
+  assign incoming      = '{ns: arrival_i.ns, length: cycle_len_ns_i};
+  assign dividend      = start_waiting ? waiting_head : incoming;
+
+  hg_ingress_fifo #(
+      .WIDTH($bits(dividend_t)),
+      .DEPTH(WAITING)
+  ) u_waiting (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (waiting_push),
+      .data_i (incoming),
+      .pop_i  (start_waiting),
+      .data_o (waiting_head),
+      .empty_o(waiting_empty)
+  );
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    assign lane_start[lane] = start && start_lane_q == lane_t'(lane);
+
+    hg_cycle_divider u_divider (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .start_i    (lane_start[lane]),
+        .dividend_i (dividend.ns),
+        .divisor_i  (dividend.length),
+        .done_o     (lane_done[lane]),
+        .quotient_o (lane_quotient[lane]),
+        .remainder_o(lane_remainder[lane])
+    );
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        lane_busy_q[lane]     <= 1'b0;
+        lane_finished_q[lane] <= 1'b0;
+      end else begin
+        if (lane_start[lane]) begin
+          lane_busy_q[lane] <= 1'b1;
+        end else if (lane_release && release_lane_q == lane_t'(lane)) begin
+          lane_busy_q[lane] <= 1'b0;
+        end
+        if (lane_release && release_lane_q == lane_t'(lane)) begin
+          lane_finished_q[lane] <= 1'b0;
+        end else if (lane_done[lane]) begin
+          lane_finished_q[lane] <= 1'b1;
+        end
+      end
+    end
+
+    `HG_ASSERT_IMPLIES(a_lane_free_at_start, clk_i, rst_ni, lane_start[lane], !lane_busy_q[lane])
+    `HG_ASSERT_IMPLIES(a_result_only_busy, clk_i, rst_ni, lane_done[lane], lane_busy_q[lane])
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= PLACE_IDLE;
+      start_lane_q   <= '0;
+      release_lane_q <= '0;
+      waiting_q      <= '0;
     end else begin
-      unique case (state_q)
-        PLACE_IDLE:   if (request_i && timebus_i.cycle_valid) state_q <= PLACE_AGE;
-        PLACE_AGE:    state_q <= PLACE_CHOOSE;
-        PLACE_CHOOSE: state_q <= PLACE_OFFSET;
-        PLACE_OFFSET: state_q <= PLACE_BORROW;
-        PLACE_BORROW: if (done) state_q <= PLACE_IDLE;
-        default:      state_q <= PLACE_IDLE;
-      endcase
+      if (start) begin
+        start_lane_q <= next_lane(start_lane_q);
+      end
+      if (lane_release) begin
+        release_lane_q <= next_lane(release_lane_q);
+      end
+      waiting_q <= waiting_q + COUNT_W'(waiting_push) - COUNT_W'(start_waiting);
     end
   end
 
-  // The position of the arrival is the current one less the continuous time
-  // since the arrival, so a step or set after the arrival moves it into the
-  // new timeline. The two times differ in their fraction of a ns, so the age
-  // in synchronized time is taken where both ages agree within 1 ns, which
-  // keeps an arrival right at a cycle start in its own cycle. One cluster
-  // cycle is borrowed per core cycle.
-  word_t age_gap;
+  // released arrivals
+  logic        valid_q;
+  hg_arrival_t arrival_q;
 
-  assign age_gap = age_q - continuous_age_q + 1'b1;
-
-  always_ff @(posedge clk_i) begin
-    unique case (state_q)
-      PLACE_IDLE: begin
-        now_q                <= timebus_i.now.ns[WORD_W-1:0];
-        arrival_q            <= ns_i;
-        continuous_now_q     <= timebus_i.continuous_ns[WORD_W-1:0];
-        continuous_arrival_q <= continuous_ns_i;
-        num_q                <= timebus_i.cycle_num;
-        ns_q                 <= timebus_i.cycle_ns;
-        len_q                <= timebus_i.cycle_len_ns;
-      end
-      PLACE_AGE: begin
-        age_q            <= now_q - arrival_q;
-        continuous_age_q <= continuous_now_q - continuous_arrival_q;
-      end
-      PLACE_CHOOSE: begin
-        if (age_gap > 32'd2) begin
-          age_q <= continuous_age_q;
-        end
-      end
-      PLACE_OFFSET: begin
-        offset_q <= span_t'(ns_q) - span_t'(age_q);
-        if (len_q == '0) begin
-          offset_q <= '0;
-          num_q    <= '0;
-        end
-      end
-      PLACE_BORROW: begin
-        if (!done) begin
-          offset_q <= offset_q + span_t'(len_q);
-          num_q    <= num_q - 1'b1;
-        end
-      end
-      default: ;
-    endcase
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= 1'b0;
+    end else begin
+      valid_q <= bypass || queue_pop;
+    end
   end
 
-  assign done_o      = done;
-  assign cycle_num_o = num_q;
-  assign cycle_ns_o  = hg_cycle_ns_t'(offset_q);
+  always_ff @(posedge clk_i) begin
+    if (bypass) begin
+      arrival_q <= arrival_i;
+    end else if (queue_pop) begin
+      arrival_q <= head;
+      if (!head.cycle_valid) begin
+        arrival_q.cycle_valid <= 1'b1;
+        arrival_q.cycle_num   <= lane_quotient[release_lane_q];
+        arrival_q.cycle_ns    <= lane_remainder[release_lane_q];
+      end
+    end
+  end
 
-  `HG_ASSERT_IMPLIES(a_request_held, clk_i, rst_ni, state_q != PLACE_IDLE, request_i)
-  `HG_ASSERT_IMPLIES(a_placed_in_cycle, clk_i, rst_ni, done && len_q != '0,
-                     offset_q < span_t'(len_q))
+  assign valid_o   = valid_q;
+  assign arrival_o = arrival_q;
+
+  // checks
+  logic         [   LANE_W:0] lanes_busy;
+  logic         [COUNT_W-1:0] unplaced_q;
+  hg_cycle_ns_t               lane_length_q      [LANES];
+  hg_cycle_ns_t               released_length_q;
+  logic                       released_divided_q;
+
+  always_comb begin
+    lanes_busy = '0;
+    for (int lane = 0; lane < int'(LANES); lane++) begin
+      lanes_busy += (LANE_W + 1)'(lane_busy_q[lane]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unplaced_q         <= '0;
+      released_divided_q <= 1'b0;
+    end else begin
+      unplaced_q <= unplaced_q + COUNT_W'(valid_i && !incoming_placed) - COUNT_W'(lane_release);
+      released_divided_q <= lane_release;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int lane = 0; lane < int'(LANES); lane++) begin
+      if (lane_start[lane]) begin
+        lane_length_q[lane] <= dividend.length;
+      end
+    end
+    if (lane_release) begin
+      released_length_q <= lane_length_q[release_lane_q];
+    end
+  end
+
+  if (LANES < 2) begin : g_bad_lanes
+    $error("LANES must be at least 2");
+  end
+
+  // every unplaced arrival is either waiting or in a lane, and the oldest is
+  // the one in the release lane
+  `HG_INVARIANT(a_unplaced_balance, clk_i, rst_ni,
+                32'(unplaced_q) == 32'(waiting_q) + 32'(lanes_busy))
+  `HG_ASSERT_IMPLIES(a_head_in_lane, clk_i, rst_ni, !queue_empty && !head.cycle_valid,
+                     lane_busy_q[release_lane_q] || start_waiting)
+  `HG_ASSERT_IMPLIES(a_waiting_first, clk_i, rst_ni, start_direct, waiting_empty)
+  `HG_ASSERT_IMPLIES(a_released_placed, clk_i, rst_ni, valid_o, arrival_o.cycle_valid)
+  `HG_ASSERT_IMPLIES(a_released_in_cycle, clk_i, rst_ni, valid_o && released_divided_q,
+                     released_length_q != '0 && arrival_o.cycle_ns < released_length_q)
 
 endmodule
