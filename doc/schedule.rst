@@ -261,27 +261,29 @@ their cycle sends them, and meanwhile further frames of the stream may find the
 slot full.
 
 The cycle position of a frame is the cluster cycle number and the ns within the
-cycle of its arrival time. The ingress port takes it from the time base when it
-converts the frame's start stamp, about ten core cycles after the start word
-has left the receive FIFO. A frame converted while the position is invalid is
-received and stored like any other, and its position is worked out once the
-time base has a valid position again. It is the current position less the
-time since the arrival. That time is taken in continuous time when a step or
-set of more than 1 ns was made after the conversion, which places the arrival
-in the new timeline as for a frame converted after it, and otherwise in
-synchronized time, so that an arrival at the start of a cycle stays in that
-cycle. Once the time base's position is valid, the ingress port places its
-waiting frames one at a time, in about six core cycles each plus one core cycle
-for every cluster cycle that the arrival lies behind the current one.
+cycle of its arrival time. The ingress port converts the frame's start stamp to
+synchronized time about ten core cycles after the start word has left the
+receive FIFO, in the timeline in force at that conversion. When the time base's
+position is valid at the conversion, the frame takes its position from it.
+Otherwise the position is worked out from the arrival time t (in ns) and the
+cycle length L that the time base gives as the conversion ends:
 
-Only two decisions wait for the position, and they wait behind the receive
-FIFO. The end record of a TT frame stays in the ingress port until the position
-is known, because admission checks the window and stores the admission cycle
-from it. BE and RC frames never wait for it. The epoch of a frame depends on
-its cycle only while a commit is pending or ``since_held`` is set, and only
-then does the lookup of a frame converted on an invalid position wait for the
-position (see Epoch state). An ingress port keeps its frames in order, so the
-frames behind a waiting one wait as well.
+    cycle number = floor(t / L) mod 2^32,    ns within the cycle = t mod L,
+
+both 0 when L is 0. This is the position that the time base gives for the same
+time, so a step, set or length change made after the conversion does not move
+the frame.
+
+Each ingress port places its frames in start order. A frame converted on an
+invalid position is placed 66 core cycles after its conversion, in one of three
+divider lanes. A frame converted on a valid position is placed in the core cycle
+after its conversion, or in the core cycle after the frame ahead of it if that
+one is placed later. No frame is placed more than 66 core cycles after its
+conversion. Its lookup and its end record go on only once it is placed, and
+nothing in the switch waits for the time base's position to become valid again.
+A link therefore receives frames of 64 bytes and more at line rate through any
+sequence of steps, sets and length changes, and the host input may be held back
+through ``tready`` while its frames are divided.
 
 Stopped and unsynchronized operation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -394,12 +396,11 @@ it 2^30 cycles behind the current cycle number with ``since_held`` clear.
 A frame's epoch selects the stream record used by the lookup and by admission
 and the BE rate bucket, and it is stored with the frame. It is the bank of the
 cluster cycle of the frame's arrival time (its admission cycle). The ingress
-port decides it from the epoch state when it converts the frame's start stamp,
-at most 0.5 us after the arrival. When the cycle position is invalid at that
-point and a commit is pending or ``since_held`` is set, the port decides it from
-the epoch state of the core cycle in which the position of the arrival is known
-(see Steps, sets and cycle length changes). The state keeps the bank of
-every cycle unchanged from the commit point to 16,384 ns after the activation,
+port converts the frame's start stamp at most 0.5 us after the arrival and
+places the frame at most 66 core cycles later (see Steps, sets and cycle length
+changes). It decides the epoch from the epoch state of the core cycle in which
+the frame is placed. The state keeps the bank of every cycle unchanged from the
+commit point to 16,384 ns after the activation,
 so a frame that arrives in cycle P - 1 and reaches the ingress port after the
 boundary still takes the old bank, and a frame that arrives in cycle P takes
 the new one. A host frame takes the time of its first beat as its arrival time,

@@ -1236,15 +1236,13 @@ own checks.
        cycles apart, six sets 150 apart, four sets 600 apart or three groups
        of four, and in three bursts one set in the middle goes four cycles
        back. TT frames arrive ahead of the burst, 10 to 110 ns after a set
-       inside it and 12 ns to 2.3 us after its last set. A frame converted
-       while the cycle position is invalid is judged in the timeline that is
-       current when the position is valid again. The specification bounds
-       the conversion at 0.5 us after the arrival and the invalid position at
-       80 core cycles after a set, and the test allows 20 core cycles more
-       for placing the frames that wait. A frame may therefore be judged in
-       the timeline of the last set before its arrival, in that of every set
-       up to 0.5 us after it, and in that of every further set that follows
-       the one before it within 100 core cycles. A frame is sent only where
+       inside it and 12 ns to 2.3 us after its last set. A frame is judged
+       in the timeline in force at its conversion, which the specification
+       bounds at 0.5 us after the arrival. The test accepts the timeline of
+       the last set before the arrival, that of every set up to 0.5 us after
+       it, and that of every further set that follows the one before it
+       within 100 core cycles, which is more than the rule allows. A frame
+       is sent only where
        all of them, 8 ns either side, give the same verdict and admission
        cycle, and none is within 8 ns of a cycle edge. Frames inside their
        window must be sent by the entries of their admission cycle and frames
@@ -1271,8 +1269,9 @@ own checks.
        time inside window B of cycle c or c + 1, outside it, four cycles
        back, more than 2^32 ns on, or 40 to 100 ns before the end of window
        C. In some groups each set carries on the time of the group's first
-       set, so a frame of window C that arrives early in the group is placed
-       once the position is in cycle c + 1. The last set puts the time inside
+       set, so a frame of window C that arrives early in the group lies in
+       cycle c while the time reaches cycle c + 1 before the position is
+       valid again. The last set puts the time inside
        window B of cycle c, clear of the entries from 30,000 ns on. After
        each set every port in turn sends a TT frame, from 10 ns after the set
        to seven eighths of the time to the next one, with at least 500 ns
@@ -1294,10 +1293,10 @@ own checks.
        (2,755 ns) from 18,800 ns into the cycle, with BE frames of 60 bytes
        and 5-byte gaps and then with BE frames of 60 to 200 bytes and the
        ordinary gaps, and 20 sets (1,454 ns) from 19,400 ns with 60-byte
-       frames and 5-byte gaps. The end record of a TT frame that arrives
-       early in such a burst waits for the position until the burst has
-       ended, and the frames behind it on its link wait as well. Every frame
-       that follows the one before it by 5 bytes or more must still be
+       frames and 5-byte gaps. Every frame converted in such a burst is
+       divided, so its lookup and end record go on 66 core cycles after its
+       conversion. Every frame that follows the one before it by 5 bytes or
+       more must still be
        received (XGMII receive), and the checks are those of
        ``tt_admission_inside_burst``.
    * - ``bank_after_set``

@@ -190,7 +190,7 @@ module hg_arrival_cycle
 
   always_ff @(posedge clk_i) begin
     if (bypass) begin
-      arrival_q <= arrival_i;
+      arrival_q <= queue_entry;
     end else if (queue_pop) begin
       arrival_q <= head;
       if (!head.cycle_valid) begin
