@@ -322,7 +322,9 @@ padded frame's key is looked up. ``tuser[0]`` on the ``tlast`` beat marks the
 frame bad. It is then dropped and counted as ``CODE``. Other ``tuser`` bits are
 ignored. ``tready`` is low while the core is in reset or initializing and may
 be low at any time for back-pressure. The host input sustains one beat per
-core cycle with 60-byte frames.
+core cycle with 60-byte frames, except while its frames are placed in their
+cluster cycles by division after a step, a set or a cycle length change (see
+Steps, sets and cycle length changes under Time-triggered dispatch).
 
 A beat has a ``tkeep`` error when it is not the last beat and ``tkeep`` is not
 0xFF, or when it is the last beat and ``tkeep`` is zero or not of the form
