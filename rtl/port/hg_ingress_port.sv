@@ -53,10 +53,9 @@ module hg_ingress_port
   localparam int unsigned FRAMES = IS_HOST ? 16 : 8;
   localparam int unsigned FRAME_COUNT_W = $clog2(FRAMES + 1);
   // Lookup requests wait for the bank of their arrival cycle, which is known
-  // about 11 cycles after the start word, or about 77 when the position was
-  // invalid at the conversion. Three entries keep a link at line rate in
-  // either case and the host at one frame every eight cycles while the
-  // arbiter serves other ports.
+  // about 12 cycles after the start word, or 77 when the arrival is divided.
+  // Three entries keep a link at line rate in either case and the host at one
+  // frame every eight cycles while the arbiter serves other ports.
   localparam int unsigned REQUESTS = 3;
   localparam int unsigned WORD_COUNT_W = 12;
   localparam int unsigned STAGING_W = $clog2(STAGING_BEATS);

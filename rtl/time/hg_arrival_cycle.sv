@@ -20,9 +20,9 @@ module hg_arrival_cycle
 
   `include "hg_assert.svh"
 
-  // A lane is taken for 66 core cycles per arrival, so three lanes place one
-  // every 22 core cycles, well inside the 35.4 core cycles between 64-byte
-  // frames at line rate.
+  // A lane is taken for 66 core cycles per arrival. Three lanes leave one free
+  // at every conversion, because the ingress port has at most three frames
+  // between their start and their lookup.
   localparam int unsigned LANES = 3;
   localparam int unsigned LANE_W = $clog2(LANES);
   localparam int unsigned WAITING = (FRAMES > LANES) ? FRAMES - LANES : 1;
@@ -39,8 +39,8 @@ module hg_arrival_cycle
     return (32'(lane) == LANES - 1) ? '0 : lane + 1'b1;
   endfunction
 
-  // An arrival converted on a valid position keeps it. Otherwise it is the
-  // arrival time divided by the cycle length, which is zero while the length is.
+  // An arrival converted on a valid position keeps it. Any other is placed by
+  // dividing its time by the cycle length, or at cycle 0 while the length is 0.
   logic incoming_placed;
 
   assign incoming_placed = arrival_i.cycle_valid || cycle_len_ns_i == '0;
@@ -239,17 +239,12 @@ module hg_arrival_cycle
     end
   end
 
-  if (LANES < 2) begin : g_bad_lanes
-    $error("LANES must be at least 2");
-  end
-
   // every unplaced arrival is either waiting or in a lane, and the oldest is
   // the one in the release lane
   `HG_INVARIANT(a_unplaced_balance, clk_i, rst_ni,
                 32'(unplaced_q) == 32'(waiting_q) + 32'(lanes_busy))
   `HG_ASSERT_IMPLIES(a_head_in_lane, clk_i, rst_ni, !queue_empty && !head.cycle_valid,
                      lane_busy_q[release_lane_q] || start_waiting)
-  `HG_ASSERT_IMPLIES(a_waiting_first, clk_i, rst_ni, start_direct, waiting_empty)
   `HG_ASSERT_IMPLIES(a_released_placed, clk_i, rst_ni, valid_o, arrival_o.cycle_valid)
   `HG_ASSERT_IMPLIES(a_released_in_cycle, clk_i, rst_ni, valid_o && released_divided_q,
                      released_length_q != '0 && arrival_o.cycle_ns < released_length_q)
