@@ -400,13 +400,13 @@ port converts the frame's start stamp at most 0.5 us after the arrival and
 places the frame at most 66 core cycles later (see Steps, sets and cycle length
 changes). It decides the epoch from the epoch state of the core cycle in which
 the frame is placed. The state keeps the bank of every cycle unchanged from the
-commit point to 16,384 ns after the activation,
-so a frame that arrives in cycle P - 1 and reaches the ingress port after the
-boundary still takes the old bank, and a frame that arrives in cycle P takes
-the new one. A host frame takes the time of its first beat as its arrival time,
-that is the time of the core clock edge that samples the first beat (the edge
-that ends the cycle in which ``tvalid`` and ``tready`` are both high).
-A dispatcher uses the bank of the cycle of the entry that it handles.
+commit point to 16,384 ns after the activation, so a frame that arrives in
+cycle P - 1 and reaches the ingress port after the boundary still takes the old
+bank, and a frame that arrives in cycle P takes the new one. A host frame takes
+the time of its first beat as its arrival time, that is the time of the core
+clock edge that samples the first beat (the edge that ends the cycle in which
+``tvalid`` and ``tready`` are both high). A dispatcher uses the bank of the
+cycle of the entry that it handles.
 
 Starting and stopping
 ~~~~~~~~~~~~~~~~~~~~~
