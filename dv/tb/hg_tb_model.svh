@@ -154,6 +154,10 @@ class hg_model;
   hg_stream_rec_t        either_old;
   hg_stream_rec_t        either_new;
 
+  // frames that start in this interval may take the record of either bank
+  realtime               either_bank_from;
+  realtime               either_bank_until;
+
   // matched outcomes and their start times per egress port, in departure order
   bit                    record_departures;
   hg_expect              departures           [AllPorts]          [       $];
@@ -419,24 +423,36 @@ class hg_model;
     if (status != ReasonForwarded) return outcome;
 
     if (outcome.stream == either_stream && frame.start_time <= either_until) begin
-      hg_expect other = new();
-      other.frame = frame;
-      other.ingress = ingress;
-      other.queued_at = outcome.queued_at;
-      other.arrival_ns = outcome.arrival_ns;
-      other.length = outcome.length;
-      other.stream = outcome.stream;
-      other.allowed = outcome.allowed;
-      other.optional = 1'b1;
-      outcome.optional = 1'b1;
-      outcome.alternative = other;
-      admit(other, either_new, data, outer_tag, ingress, end_ns);
-      admit(outcome, either_old, data, outer_tag, ingress, end_ns);
+      admit_either(outcome, either_old, either_new, data, outer_tag, ingress, end_ns);
+      return outcome;
+    end
+    if (tt != null && frame.start_time >= either_bank_from && frame.start_time < either_bank_until)
+    begin
+      admit_either(outcome, streams[0][outcome.stream], streams[1][outcome.stream], data, outer_tag,
+                   ingress, end_ns);
       return outcome;
     end
     admit(outcome, streams[tt != null ? tt.bank_at(outcome.arrival_ns) : active_bank][outcome.stream],
           data, outer_tag, ingress, end_ns);
     return outcome;
+  endfunction
+
+  // one outcome for each of two records, of which only the one taken counts
+  function void admit_either(hg_expect outcome, hg_stream_rec_t first, hg_stream_rec_t second,
+                             hg_bytes_t data, bit outer_tag, int ingress, real end_ns);
+    hg_expect other = new();
+    other.frame = outcome.frame;
+    other.ingress = ingress;
+    other.queued_at = outcome.queued_at;
+    other.arrival_ns = outcome.arrival_ns;
+    other.length = outcome.length;
+    other.stream = outcome.stream;
+    other.allowed = outcome.allowed;
+    other.optional = 1'b1;
+    outcome.optional = 1'b1;
+    outcome.alternative = other;
+    admit(other, second, data, outer_tag, ingress, end_ns);
+    admit(outcome, first, data, outer_tag, ingress, end_ns);
   endfunction
 
   // checks after the lookup, then the copies into their queues

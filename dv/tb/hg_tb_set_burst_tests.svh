@@ -12,11 +12,9 @@ localparam int BurstHostStream = 860;
 localparam int BurstHostEgress = 2;
 
 // A frame's start stamp is converted at most 0.5 us after its arrival, and a set leaves the
-// cycle position invalid for up to 80 core cycles. The waiting frames of a port are placed
-// after that, in about five core cycles each, which 20 core cycles cover here.
+// cycle position invalid for up to 80 core cycles.
 localparam real SetConvertNs = 500.0;
 localparam int SetValidCycles = 80;
-localparam int SetPlaceCycles = 20;
 
 // positions this close to a window or cycle edge are not judged
 localparam real BurstEdgeNs = 8.0;
@@ -224,20 +222,15 @@ class hg_set_burst_tests extends hg_arrival_tests;
         + (at - edge_at(timelines[line].cycle)) / ctrl_vif.core_period * incr_ns();
   endfunction
 
-  // The timelines that an arrival may be judged in: that of the last set before it, those of
-  // the sets up to the latest conversion of its start stamp, and those of every set that
-  // follows the one before it while the position may still be invalid.
+  // The timelines that an arrival may be judged in, those in force from the arrival to the
+  // latest conversion of its start stamp. A set after the conversion does not move it.
   function void lines_of(realtime at, ref int lines[$]);
     int first = 0;
-    realtime chain = real'(SetValidCycles + SetPlaceCycles) * ctrl_vif.core_period;
     lines.delete();
     foreach (timelines[j]) if (edge_at(timelines[j].cycle) <= at) first = j;
     lines.push_back(first);
     for (int j = first + 1; j < timelines.size(); j++) begin
-      realtime rising = edge_at(timelines[j].cycle);
-      if (rising > at + SetConvertNs * 1000.0
-          && rising - edge_at(timelines[lines[$]].cycle) > chain)
-        break;
+      if (edge_at(timelines[j].cycle) > at + SetConvertNs * 1000.0) break;
       lines.push_back(j);
     end
   endfunction

@@ -2380,6 +2380,11 @@ class hg_test_runner;
         hg_set_burst_tests bursts = new(tests);
         bursts.run(name);
       end
+      "set_chain_tt_frame", "set_chain_tt_frame_fast", "length_chain_tt_frame",
+      "set_chain_commit", "length_chain_commit": begin
+        hg_set_chain_tests chains = new(tests);
+        chains.run(name);
+      end
       default: tb_error($sformatf("unknown test %s", name));
     endcase
     report(name, tests);
