@@ -1319,6 +1319,49 @@ own checks.
        the one of its bank, and the admitted TT frames must be sent by the
        entries of their admission cycle. Every counter is compared with the
        model.
+   * - ``set_chain_tt_frame``
+     - One TT frame inside a chain of time sets under load, schedule stopped
+       and synchronization off, with a 400,000 ns cycle. Every link sends BE
+       frames of 60 to 300 bytes with 5-byte gaps to another port. The time
+       is set to 200,000 ns into cycle 3, and 2 us later ``TIME_SET_LO`` is
+       written once with that time and ``TIME_SET_HI`` 53 times with the same
+       value, one write performed every 41 core cycles. A TT frame of 60 to
+       260 bytes starts on port 3 320 ns after the first write. Its stream
+       goes to port 6, with a maximum length of 300, the window 100,000 to
+       300,000 ns and one entry at 350,000 ns. Every timeline of the chain
+       places it inside the window of cycle 3, so it must be admitted. Once
+       the inputs are quiet the time is set to 320,000 ns into cycle 3 and
+       the schedule runs through the entry, which must send it. Every frame
+       must be received (XGMII receive), every egress frame is judged by the
+       model and every counter is compared with it.
+   * - ``set_chain_tt_frame_fast``
+     - ``set_chain_tt_frame`` with 600 to 1,200 ``TIME_SET_HI`` writes, one
+       performed every 2 core cycles.
+   * - ``length_chain_tt_frame``
+     - ``set_chain_tt_frame`` with 53 ``CYCLE_LEN`` writes in place of the
+       sets, of random lengths from 370,000 to 430,000 ns and lastly 400,000
+       ns. Every one of these lengths puts the TT frame's arrival in cycle 3
+       and more than 7 us inside its window, so it must be admitted for cycle
+       3. Bank 0 is validated again before the schedule runs.
+   * - ``set_chain_commit``
+     - A commit during a chain of time sets under load, with a 12,800 ns
+       cycle and empty tables in both banks. Each link's BE stream leads to
+       port + 1 in bank 0 and to port + 3 in bank 1, so the port of every
+       copy shows the epoch of its frame. Bank 0 runs and bank 1 is
+       validated, and a ``COMMIT`` names the cycle two ahead. From 100 ns
+       after the boundary, 36 ``TIME_SET_HI`` writes, one performed every 58
+       core cycles, set the time to 1,000 ns into the boundary cycle. Frames
+       of the cycle before the boundary must take bank 0 and frames of the
+       boundary cycle bank 1. A frame that starts from 0.6 us before the
+       first write to the first set may be converted on either side of it,
+       and may take either bank. Every frame must be received, and every
+       egress frame and counter is judged by the model.
+   * - ``length_chain_commit``
+     - ``set_chain_commit`` with 36 ``CYCLE_LEN`` writes in place of the
+       sets, alternately 12,544 and 12,800 ns and lastly 12,800 ns. Both
+       lengths put every arrival of the chain in the boundary cycle. A frame
+       that starts from 0.6 us before the first write to the boundary may
+       take either bank.
 
 Unit testbenches and proofs
 ---------------------------
