@@ -1239,11 +1239,9 @@ own checks.
        inside it and 12 ns to 2.3 us after its last set. A frame is judged
        in the timeline in force at its conversion, which the specification
        bounds at 0.5 us after the arrival. The test accepts the timeline of
-       the last set before the arrival, that of every set up to 0.5 us after
-       it, and that of every further set that follows the one before it
-       within 100 core cycles, which is more than the rule allows. A frame
-       is sent only where
-       all of them, 8 ns either side, give the same verdict and admission
+       the last set before the arrival and that of every set up to 0.5 us
+       after it. A frame is sent only where all of them, 8 ns either side,
+       give the same verdict and admission
        cycle, and none is within 8 ns of a cycle edge. Frames inside their
        window must be sent by the entries of their admission cycle and frames
        outside it counted as ``TT_WINDOW``. No frame may be counted as
