@@ -392,7 +392,8 @@ class hg_set_chain_tests extends hg_set_burst_tests;
     else begin
       for (int i = 0; i < CommitWrites; i++)
         lengths.push_back(i % 2 == 0 && i + 1 < CommitWrites ? CommitShortNs : CommitCycleNs);
-      if (longint'(boundary + 1) * longint'(CommitShortNs) < longint'(boundary_ns) + 8000)
+      // a frame placed on the shorter length arrived before the last write, about 3.6 us on
+      if (longint'(boundary + 1) * longint'(CommitShortNs) < longint'(boundary_ns) + 5000)
         tb_error($sformatf("a length of %0d ns moves the end of the chain out of cycle %0d",
                            CommitShortNs, boundary));
       length_chain(chain_first, CommitSpacing, lengths);
