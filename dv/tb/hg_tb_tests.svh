@@ -2384,6 +2384,11 @@ class hg_test_runner;
         hg_walker_tests walker = new(tests);
         walker.run(name);
       end
+      "set_chain_tt_frame", "set_chain_tt_frame_fast", "length_chain_tt_frame",
+      "set_chain_commit", "length_chain_commit": begin
+        hg_set_chain_tests chains = new(tests);
+        chains.run(name);
+      end
       default: tb_error($sformatf("unknown test %s", name));
     endcase
     report(name, tests);
