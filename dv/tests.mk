@@ -25,7 +25,7 @@ TESTS := forwarding registers buffer_exhaustion throughput_random throughput_mix
 	ecc_link_b_multicast schedule_start_short_cycle host_arrival_stamps \
 	tt_admission_after_set time_set_burst cycle_len_burst tt_admission_set_burst \
 	tt_admission_set_burst_host tt_admission_inside_burst tt_admission_inside_long_burst \
-	bank_after_set
+	bank_after_set recv_chain_min_gap recv_chain_cycle_len recv_chain_end
 
 # about 17 and 8 CPU minutes, so they run by make test-long and not by make test
 LONG_TESTS := throughput_random_long throughput_mix_long

@@ -312,6 +312,10 @@ class hg_axis_driver;
   int unsigned       frames_sent;
   bit                busy;
 
+  // the first beat of a waiting frame follows the last beat of the one before
+  bit                back_to_back;
+  bit                chained;
+
   function new(virtual hg_axis_if bus);
     vif = bus;
   endfunction
@@ -331,7 +335,8 @@ class hg_axis_driver;
       int unsigned beats;
       int unsigned next_byte;
       // poll every few cycles while idle, the frame loop below runs every cycle
-      @(negedge vif.clk);
+      if (!chained) @(negedge vif.clk);
+      chained = 1'b0;
       if (pending.size() == 0) begin
         repeat (3) @(negedge vif.clk);
         continue;
@@ -386,9 +391,13 @@ class hg_axis_driver;
           @(negedge vif.clk);
         end
       end
+      frames_sent++;
+      if (back_to_back && pending.size() > 0 && pending[0].host_aim < 0) begin
+        chained = 1'b1;
+        continue;
+      end
       vif.tvalid = 1'b0;
       vif.tlast  = 1'b0;
-      frames_sent++;
       busy = 1'b0;
     end
   endtask

@@ -35,6 +35,7 @@ package hg_tb_pkg;
   typedef class hg_arrival_tests;
   typedef class hg_burst_tests;
   typedef class hg_set_burst_tests;
+  typedef class hg_recv_chain_tests;
   `include "hg_tb_tests.svh"
   `include "hg_tb_underrun.svh"
   `include "hg_tb_mgmt_cases.svh"
@@ -63,4 +64,5 @@ package hg_tb_pkg;
   `include "hg_tb_arrival_tests.svh"
   `include "hg_tb_burst_tests.svh"
   `include "hg_tb_set_burst_tests.svh"
+  `include "hg_tb_recv_chain_tests.svh"
 endpackage

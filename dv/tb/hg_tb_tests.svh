@@ -2380,6 +2380,10 @@ class hg_test_runner;
         hg_set_burst_tests bursts = new(tests);
         bursts.run(name);
       end
+      "recv_chain_min_gap", "recv_chain_cycle_len", "recv_chain_end": begin
+        hg_recv_chain_tests chains = new(tests);
+        chains.run(name);
+      end
       default: tb_error($sformatf("unknown test %s", name));
     endcase
     report(name, tests);

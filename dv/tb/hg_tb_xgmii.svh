@@ -13,6 +13,10 @@ class hg_xgmii_driver;
   // gaps of 5 bytes, the shortest that a receiver must take at 10 Gb/s
   bit                       shortest_gaps;
 
+  // starts 5 bytes after the terminate where the lanes allow it, one byte closer than
+  // shortest_gaps after a terminate on lane 3 or 7
+  bit                       least_gaps;
+
   bit                 [8:0] lanes              [$];
   longint unsigned          position;
   longint unsigned          terminate_position;
@@ -45,6 +49,10 @@ class hg_xgmii_driver;
       if (start % 4 != 0)
         tb_error($sformatf("port %0d: a restart falls on lane %0d, not on lane 0 or 4", port,
                            start % 8));
+    end else if (had_frame && least_gaps) begin
+      start = (terminate_position + 8) / 4 * 4;
+      if (start < next_free) start = (next_free + 3) / 4 * 4;
+      deficit = 0;
     end else if (had_frame && shortest_gaps) begin
       start = (terminate_position + 9) / 4 * 4;
       if (start < next_free) start = (next_free + 3) / 4 * 4;
