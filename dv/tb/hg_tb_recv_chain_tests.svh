@@ -36,6 +36,9 @@ class hg_recv_chain_tests extends hg_set_burst_tests;
   int              host_in_chain;
   real             host_rate_min  = 1.0e9;
   bit              host_feeding;
+  realtime         due_times      [$];
+  hg_frame         due_frames     [$];
+  int              due_ports      [$];
   realtime         chain_begin    [$];
   realtime         chain_end      [$];
   real             latency_before;
@@ -125,7 +128,7 @@ class hg_recv_chain_tests extends hg_set_burst_tests;
       return;
     end
     frame = env.make_frame(stream_mac(stream_of(source, kind)), source, 60 + $urandom_range(4));
-    burst_feeds[source].add(frame, due);
+    push_at(source, frame, due);
     free_at[source] = due + 300000.0;
     entry.frame = frame;
     entry.window = window_of_kind(kind);
@@ -136,6 +139,28 @@ class hg_recv_chain_tests extends hg_set_burst_tests;
     if (entry.in_burst) in_chain_placed++;
     placed.push_back(entry);
   endfunction
+
+  // A TT frame goes next on its link once due, and the BE load does not pause for it, so
+  // it starts up to one frame time late.
+  function void push_at(int source, hg_frame frame, realtime due);
+    int index = due_times.size();
+    while (index > 0 && due_times[index-1] > due) index--;
+    due_times.insert(index, due);
+    due_frames.insert(index, frame);
+    due_ports.insert(index, source);
+  endfunction
+
+  task push_due();
+    forever begin
+      @(negedge ctrl_vif.clk_core);
+      while (due_times.size() > 0 && due_times[0] <= $realtime) begin
+        env.drivers[due_ports[0]].pending.push_front(due_frames[0]);
+        void'(due_times.pop_front());
+        void'(due_frames.pop_front());
+        void'(due_ports.pop_front());
+      end
+    end
+  endtask
 
   function void place_through(realtime from, realtime to, int count, string what);
     for (int k = 0; k < count; k++)
@@ -248,6 +273,9 @@ class hg_recv_chain_tests extends hg_set_burst_tests;
     begin_rounds(1'b0, streams, cycle);
     api = new(env, tt_cases.sched);
     line_rate_load();
+    fork
+      push_due();
+    join_none
     if (two_banks) prepare_bank_one(streams);
   endtask
 
