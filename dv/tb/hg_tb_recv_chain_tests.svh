@@ -34,6 +34,8 @@ class hg_recv_chain_tests extends hg_set_burst_tests;
   int              in_chain_sent;
   int              host_frames;
   int              host_in_chain;
+  int              host_taken[int];
+  int              writes         = ChainWrites;
   real             host_rate_min  = 1.0e9;
   bit              host_feeding;
   realtime         due_times      [$];
@@ -49,6 +51,7 @@ class hg_recv_chain_tests extends hg_set_burst_tests;
 
   function new(hg_tests base);
     super.new(base);
+    void'($value$plusargs("CHAIN_WRITES=%d", writes));
     first_stream = ChainFirstStream;
     streams_b = ChainTtStreams;
     streams_c = 0;
@@ -307,10 +310,10 @@ class hg_recv_chain_tests extends hg_set_burst_tests;
 
     if (kind == ChainLengths) begin
       began = edge_at(first);
-      ended = began + real'(ChainWrites * spacing_min) * ctrl_vif.core_period;
+      ended = began + real'(writes * spacing_min) * ctrl_vif.core_period;
       lengths = '{ChainCycleNs, ChainOtherCycleNs};
       lengths_from = began;
-      lengths_to = edge_at(first + ChainWrites * spacing_min + 60);
+      lengths_to = edge_at(first + writes * spacing_min + 60);
       chain_begin.push_back(began);
       chain_end.push_back(ended);
       place_through(began + 200000.0, ended, 12, "inside the length chain");
@@ -322,7 +325,7 @@ class hg_recv_chain_tests extends hg_set_burst_tests;
         end
       join_none
       tt_cases.wait_ns(base + start_ns - 1500.0);
-      write_lengths(first, ChainWrites);
+      write_lengths(first, writes);
       tt_cases.wait_ns(base + 28000.0);
       tt_cases.tt.seek(env.model.ns_at($realtime));
       resume_ns = base + 28000.0;
@@ -330,7 +333,7 @@ class hg_recv_chain_tests extends hg_set_burst_tests;
       longint unsigned first_value = kind == ChainTwoCycles ? 64'(cycle + 1) * length + 21000
           : 64'(cycle) * length + 21000;
       longint unsigned last_value = 64'(cycle) * length + 21000;
-      for (int i = 0; i < ChainWrites; i++) values.push_back(i < ChainWrites / 2 ? first_value : last_value);
+      for (int i = 0; i < writes; i++) values.push_back(i < writes / 2 ? first_value : last_value);
       plan_sets(first, values, addresses, words, cycles, effects);
       began = edge_at(effects[0]);
       ended = edge_at(effects[$]);
@@ -394,7 +397,7 @@ class hg_recv_chain_tests extends hg_set_burst_tests;
                       boundary));
     base = real'(boundary) * real'(length);
     value = 64'(boundary - 1) * length + 21000;
-    for (int i = 0; i < ChainWrites; i++) values.push_back(value);
+    for (int i = 0; i < writes; i++) values.push_back(value);
     plan_sets(clock.cycle_reaching(64'(longint'(base + 300.0))), values, addresses, words, cycles,
               effects);
     began = edge_at(effects[0]);
@@ -477,11 +480,15 @@ class hg_recv_chain_tests extends hg_set_burst_tests;
       if (outcome.stream < 100 || outcome.stream > ChainHostStream) continue;
       for (int port = 0; port < AllPorts; port++) if (outcome.delivered[port]) egress = port;
       if (outcome.ingress == HostPort) begin
-        foreach (chain_begin[k]) if (start >= chain_begin[k] && start <= chain_end[k]) host_in_chain++;
+        foreach (chain_begin[k])
+          if (start >= chain_begin[k] && start <= chain_end[k]) begin
+            host_in_chain++;
+            host_taken[k]++;
+          end
         continue;
       end
       if (egress < 0) continue;
-      latency = (outcome.left_start[egress] - start) / 1000.0;
+      latency = (outcome.left_start[egress] - start) / 1000000.0;
       foreach (chain_begin[k]) begin
         if (start >= chain_begin[k] - 5000000.0 && start < chain_begin[k] && latency > latency_before)
           latency_before = latency;
@@ -497,10 +504,10 @@ class hg_recv_chain_tests extends hg_set_burst_tests;
       real rate = real'(after_frames[port]) / (window / 1000000.0);
       if (rate < after_rate_min) after_rate_min = rate;
     end
-    foreach (chain_begin[k]) begin
+    foreach (host_taken[k]) begin
       real span = (chain_end[k] - chain_begin[k]) / 1000000.0;
-      if (host_in_chain > 0 && span > 0.0 && real'(host_in_chain) / span < host_rate_min)
-        host_rate_min = real'(host_in_chain) / span;
+      if (span > 0.0 && real'(host_taken[k]) / span < host_rate_min)
+        host_rate_min = real'(host_taken[k]) / span;
     end
   endfunction
 
@@ -578,9 +585,14 @@ class hg_recv_chain_tests extends hg_set_burst_tests;
     chain_round(cycle, ChainLengths, cycle);
     chain_round(cycle, ChainLengths, cycle);
     end_chains(streams, cycle, receive_errors, receive_text);
-    tests.results = $sformatf("%s; host frames %0d, %0d of them taken inside a chain, at least %.1f per us",
-                              chain_text(receive_errors, receive_text), host_frames, host_in_chain,
-                              host_rate_min);
+    begin
+      hg_counter_t refused;
+      env.api.read_counter(0, 16 * HostPort + ReasonBuffer, refused);
+      tests.results = $sformatf(
+          "%s; host frames %0d, %0d of them taken inside a chain, at least %.1f per us, %0d refused as BUFFER",
+          chain_text(receive_errors, receive_text), host_frames, host_in_chain, host_rate_min,
+          refused.frames);
+    end
   endtask
 
   task run_chain_end();
