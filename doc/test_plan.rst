@@ -1319,6 +1319,46 @@ own checks.
        the one of its bank, and the admitted TT frames must be sent by the
        entries of their admission cycle. Every counter is compared with the
        model.
+   * - ``recv_chain_min_gap``
+     - Receive load through 10 us of ``TIME_SET_HI`` writes, one every two
+       core cycles, with the schedule running and a 50,000 ns cycle. Every
+       XGMII port receives BE frames of 64 to 68 wire bytes, each start 5
+       bytes after the terminate where lanes 0 and 4 allow it (8, 7 or 6
+       bytes otherwise), and TT frames of 64 to 68 bytes go next on the link
+       without a pause. Every set of a chain gives the same time, 21,000 ns
+       into a cycle inside window B (20,000 to 22,000 ns). The first chain
+       starts 6,000 ns into that cycle. The second starts 300 ns after the
+       boundary of a commit to bank 1, sets the time back into the cycle
+       before the boundary and ends 5.7 us before the retire interval does.
+       Bank 1 opens window B at 23,000 ns and routes each BE stream four ports
+       on, so every frame of the chain must take bank 0. A TT frame is judged
+       in each timeline in force up to 0.5 us after its arrival and is sent
+       only where all give the same verdict 0 to 120 ns after its due time.
+       BE frames pause from 1 us before the boundary until 100 ns after the
+       first set, and from 2.5 us before the end of the retire interval. No
+       frame may be counted as a receive error, each TT frame must get the
+       ``TT_WINDOW`` verdict or admission cycle of its timeline and be sent
+       by the entry of that cycle, and every counter is compared with the
+       model.
+   * - ``recv_chain_cycle_len``
+     - As ``recv_chain_min_gap``, with two chains of 3,000 ``CYCLE_LEN``
+       writes, one every two core cycles from 17,000 ns into a cycle,
+       alternating between 49,990 and 50,000 ns and ending with 50,000 ns, no
+       commit, and receive clocks 200 ppm fast. A TT frame is sent only where
+       both lengths give the same verdict. From 1 us before each chain to
+       1 us after it the host input offers 60-byte frames back to back, one
+       beat per core cycle, to the host output. The host input may hold them
+       back, but each must be forwarded. The test reports how many were
+       taken per us inside each chain.
+   * - ``recv_chain_end``
+     - As ``recv_chain_min_gap`` without the commit. The first chain sets the
+       time to 21,000 ns into the next cycle for its first 1,500 writes and
+       into its own cycle for the rest, so its TT frames are sent by the
+       entries of two cycles. The second is a chain of one time. The load
+       runs on for 20 us after each chain, and frames that start 5 to 15 us
+       after the first chain must all be forwarded. The longest time from a
+       BE frame's start on its link to the start of its copy is reported
+       for frames before, inside and after the chains.
 
 Unit testbenches and proofs
 ---------------------------

@@ -26,6 +26,7 @@ class hg_recv_chain_tests extends hg_set_burst_tests;
   realtime         lengths_from;
   realtime         lengths_to;
   int              chains;
+  int              unplaced;
   int              chain_writes;
   real             chain_span_max;
   int              in_chain_placed;
@@ -127,7 +128,7 @@ class hg_recv_chain_tests extends hg_set_burst_tests;
       taken_late[source] = 1;
     end else if (verdict_a < 0 && verdict_b < 0) kind = 0;
     else begin
-      skipped++;
+      unplaced++;
       return;
     end
     frame = env.make_frame(stream_mac(stream_of(source, kind)), source, 60 + $urandom_range(4));
@@ -532,7 +533,8 @@ class hg_recv_chain_tests extends hg_set_burst_tests;
           "%0d chains of %0d writes in all, %0d core cycles apart, longest %.0f ns; BE frames ",
           "of 60 to 64 bytes with 5-byte gaps on every port, %0d offered; TT frames %0d, %0d ",
           "of them inside a chain (%0d admitted, %0d sent by their entries, %0d TT_WINDOW), ",
-          "%0d placements left out where the timeline or length decides; TT frames sent %0d, ",
+          "%0d placements left out where the timeline or length decides and %0d where the ",
+          "round has no stream left; TT frames sent %0d, ",
           "counted as TT_WINDOW %0d; receive errors %0d (%s); longest BE residence %.2f us ",
           "before a chain, %.2f us inside, %.2f us from 5 to 15 us after, frames taken per port ",
           "and us after the first chain at least %.2f; frames the model did not expect %0d"
@@ -548,6 +550,7 @@ class hg_recv_chain_tests extends hg_set_burst_tests;
         in_chain_sent,
         in_chain_window,
         skipped,
+        unplaced,
         tt_cases.tt.launched.sum(),
         env.model.count_final(ReasonTtWindow),
         receive_errors,
@@ -581,7 +584,6 @@ class hg_recv_chain_tests extends hg_set_burst_tests;
     string receive_text;
     foreach (rx_vif[port]) rx_vif[port].period = 6400.0 * (1.0 - 200.0e-6);
     begin_chains(1'b0, streams, cycle);
-    env.model.buffer_may_drop = 1'b1;
     chain_round(cycle, ChainLengths, cycle);
     chain_round(cycle, ChainLengths, cycle);
     end_chains(streams, cycle, receive_errors, receive_text);
