@@ -7,6 +7,9 @@ localparam int unsigned ChainBankOpen = 23000;
 localparam int unsigned ChainBankClose = 25000;
 localparam int ChainHostStream = 108;
 
+// the hold of a commit is released in b + 4
+localparam int HoldReleaseCycles = 4;
+
 // An arrival is converted at most 0.5 us after it, so a set up to that long after an
 // arrival can still give it its timeline.
 localparam real ChainConvertNs = 500.0;
@@ -371,16 +374,21 @@ class hg_recv_chain_tests extends hg_set_burst_tests;
         place_tt(port, ended + (after[i] + 23.0 * real'(port)) * 1000.0, what);
   endfunction
 
-  // A commit to the cycle after next, and 300 ns after its boundary a frozen chain that sets
-  // the time to 21,000 ns into the cycle before the boundary for 10 us of the retire
-  // interval. Every frame of the chain takes bank 0, window B of bank 0 admits them and
-  // their BE copies leave on the port after their source. The load pauses across the
-  // boundary, the first set and the end of the retire interval, where the epoch of a BE
-  // frame depends on the conversion.
+  // A commit to the cycle after next and a frozen chain from 300 ns after its commit point
+  // to 10 us after its boundary, every set to 21,000 ns into the cycle before the boundary.
+  // The sets performed while the commit is pending are held, and the time base holds the
+  // set time from b + 11 (Cycle timing). The frames of the chain that arrive after it
+  // take bank 0, whose window B admits them, and their BE copies leave on the port after
+  // their source. The load pauses across the boundary and the first set that takes effect,
+  // and ahead of the end of the retire interval, where the epoch of a BE frame depends on
+  // when it is placed.
   task commit_round(longint cycle, output longint next_cycle);
     longint unsigned length = tt_cases.tt.cycle_len;
     longint boundary;
     longint since_end;
+    longint at_boundary;
+    longint first;
+    longint last;
     longint unsigned value;
     longint unsigned values[$];
     bit [15:0] addresses[$];
@@ -390,43 +398,66 @@ class hg_recv_chain_tests extends hg_set_burst_tests;
     real base;
     realtime began;
     realtime ended;
+    int sets = 0;
     int first_placed = placed.size();
     new_round();
     tt_cases.wait_ns(real'(cycle) * real'(length) + 1000.0);
     commit_next(api, 0, boundary, since_end);
-    tb_info($sformatf("round %0d: commit of cycle %0d and a frozen chain after it", rounds_run,
-                      boundary));
+    tb_info($sformatf("round %0d: commit of cycle %0d inside a frozen chain", rounds_run, boundary));
     base = real'(boundary) * real'(length);
     value = 64'(boundary - 1) * length + 21000;
-    for (int i = 0; i < writes; i++) values.push_back(value);
-    plan_sets(clock.cycle_reaching(64'(longint'(base + 300.0))), values, addresses, words, cycles,
-              effects);
-    began = edge_at(effects[0]);
+    at_boundary = clock.cycle_reaching(64'(boundary) * length);
+    first = clock.cycle_reaching(64'(boundary) * length - TtStartMarginNs + 300);
+    last = at_boundary + 172 + longint'((writes - 1) * spacing_min);
+
+    // the held sets take effect together, the later ones each in its own cycle
+    if (value[31:0] != set_low) begin
+      addresses.push_back(RegTimeSetLo);
+      words.push_back(value[31:0]);
+      cycles.push_back(first - spacing_min);
+    end
+    for (longint w = first; w <= last; w += spacing_min) begin
+      addresses.push_back(RegTimeSetHi);
+      words.push_back(value[63:32]);
+      cycles.push_back(w);
+      sets++;
+      if (effects.size() == 0 && w + SetEffectCycles >= at_boundary + HeldSetCycles) begin
+        effects.push_back(at_boundary + HeldSetCycles);
+        values.push_back(value);
+      end
+      if (w >= at_boundary + HoldReleaseCycles + 1) begin
+        effects.push_back(w + SetEffectCycles);
+        values.push_back(value);
+      end
+    end
+    add_timelines(effects, values);
+    began = edge_at(first);
     ended = edge_at(effects[$]);
+    chain_begin.push_back(began);
+    chain_end.push_back(ended);
     if (edge_at(since_end) < ended + 3000000.0)
       tb_error("the retire interval ends inside the chain");
-    place_through(began + 200000.0, ended - 600000.0, 12, "inside the chain after the boundary");
+    place_through(began + 200000.0, ended - 600000.0, 24, "inside the chain");
     place_tail(ended, "after the chain in the retire interval");
 
     be_load(1'b1);
-    tt_cases.wait_ns(base - 1000.0);
-    be_load(1'b0);
     fork
       begin
-        #(began - $realtime + 100000.0);
+        #(edge_at(at_boundary) - $realtime - 1000000.0);
+        be_load(1'b0);
+        #(edge_at(effects[0]) - $realtime + 100000.0);
         be_load(1'b1);
       end
     join_none
-    tt_cases.wait_ns(base - 300.0);
-    tt_cases.tt.advance_all(env.model.ns_at($realtime));
+    tt_cases.wait_ns(base - real'(TtStartMarginNs) - 1000.0);
     write_burst(addresses, words, cycles, effects, values);
-    note_chain(began, ended, values.size());
+    note_chain(began, ended, sets);
     tt_cases.wait_ns(real'(value) + 300.0);
     tt_cases.tt.seek(real'(value) + 150.0);
     #(edge_at(since_end) - $realtime - 2500000.0);
     be_load(1'b0);
     tt_cases.wait_ns(real'(boundary - 1) * real'(length) + 35000.0);
-    api.expect_result(SchedResultActivated, "commit before the chain");
+    api.expect_result(SchedResultActivated, "commit inside the chain");
     round_losses(rounds_run, first_placed);
     rounds_run++;
     next_cycle = boundary;
