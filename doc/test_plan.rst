@@ -1327,9 +1327,12 @@ own checks.
        bytes otherwise), and TT frames of 64 to 68 bytes go next on the link
        without a pause. Every set of a chain gives the same time, 21,000 ns
        into a cycle inside window B (20,000 to 22,000 ns). The first chain
-       starts 6,000 ns into that cycle. The second starts 300 ns after the
-       boundary of a commit to bank 1, sets the time back into the cycle
-       before the boundary and ends 5.7 us before the retire interval does.
+       starts 6,000 ns into that cycle. The second runs from 300 ns after the
+       commit point of a commit to bank 1 to 10 us after its boundary and
+       sets the time back into the cycle before the boundary. Its sets are
+       held while the commit is pending, the time base holds the set time
+       from b + 11, and the chain ends 5.7 us before the retire interval
+       does.
        Bank 1 opens window B at 23,000 ns and routes each BE stream four ports
        on, so every frame of the chain must take bank 0. A TT frame is judged
        in each timeline in force up to 0.5 us after its arrival and is sent
