@@ -41,7 +41,6 @@ class hg_recv_chain_tests extends hg_set_burst_tests;
   int              host_taken[int];
   int              writes         = ChainWrites;
   real             host_rate_min  = 1.0e9;
-  bit              host_feeding;
   realtime         due_times      [$];
   hg_frame         due_frames     [$];
   int              due_ports      [$];
@@ -189,7 +188,6 @@ class hg_recv_chain_tests extends hg_set_burst_tests;
   // 60-byte host frames back to back to the host output
   task host_feed(realtime stop_at);
     env.host_driver.back_to_back = 1'b1;
-    host_feeding = 1'b1;
     while ($realtime < stop_at) begin
       while (env.host_driver.pending.size() < 2) begin
         hg_frame frame = env.make_frame(stream_mac(ChainHostStream), HostPort, 60);
@@ -198,7 +196,6 @@ class hg_recv_chain_tests extends hg_set_burst_tests;
       end
       @(negedge ctrl_vif.clk_core);
     end
-    host_feeding = 1'b0;
   endtask
 
   // HI writes at the shortest spacing of the bus, planned with their timelines
@@ -212,22 +209,22 @@ class hg_recv_chain_tests extends hg_set_burst_tests;
     chain_end.push_back(edge_at(effects[$]));
   endfunction
 
-  function void note_chain(realtime began, realtime ended, int writes);
+  function void note_chain(realtime began, realtime ended, int count);
     real span = (ended - began) / 1000.0;
     chains++;
-    chain_writes += writes;
+    chain_writes += count;
     if (span > chain_span_max) chain_span_max = span;
   endfunction
 
   // CYCLE_LEN writes of the other length and the test's own in turn, the last of the
   // test's own. No entry is handled from the first until the seek after the last.
-  task write_lengths(longint first, int writes);
+  task write_lengths(longint first, int count);
     bit [15:0] addresses[$];
     bit [31:0] words[$];
     longint cycles[$];
     bit [1:0] responses[$];
     longint performed[$];
-    for (int i = 0; i < writes; i++) begin
+    for (int i = 0; i < count; i++) begin
       addresses.push_back(RegCycleLen);
       words.push_back(i % 2 == 0 ? ChainOtherCycleNs : ChainCycleNs);
       cycles.push_back(first + longint'(i * spacing_min));
@@ -243,7 +240,7 @@ class hg_recv_chain_tests extends hg_set_burst_tests;
     clock.write_at(addresses, words, cycles, "length chain", responses, performed);
     foreach (responses[i])
       if (responses[i] != 2'b00) tb_error($sformatf("length chain: write %0d response %0d", i, responses[i]));
-    note_chain(edge_at(cycles[0]), edge_at(cycles[$]), writes);
+    note_chain(edge_at(cycles[0]), edge_at(cycles[$]), count);
   endtask
 
   // setup
