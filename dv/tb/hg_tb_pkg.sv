@@ -37,6 +37,7 @@ package hg_tb_pkg;
   typedef class hg_set_burst_tests;
   typedef class hg_walker_tests;
   typedef class hg_set_chain_tests;
+  typedef class hg_recv_chain_tests;
   `include "hg_tb_tests.svh"
   `include "hg_tb_underrun.svh"
   `include "hg_tb_mgmt_cases.svh"
@@ -67,4 +68,5 @@ package hg_tb_pkg;
   `include "hg_tb_set_burst_tests.svh"
   `include "hg_tb_walker_tests.svh"
   `include "hg_tb_set_chain_tests.svh"
+  `include "hg_tb_recv_chain_tests.svh"
 endpackage
