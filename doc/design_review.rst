@@ -1125,7 +1125,8 @@ and medium for a missed budget or target.
        outside a retire interval it trails the cycle number of the time bus,
        which means nothing while the position is invalid. The bank stored
        with a frame is the one sent with its lookup. The rules are stated
-       under Steps, sets and cycle length changes and Epoch state.
+       under Steps, sets and cycle length changes and Epoch state. The
+       placement was replaced under R7-32.
      - Assertions ``tt_position_valid`` in the policer (no window check or
        admission cycle on an unknown position), ``a_bank_position_valid`` in
        the lookup unit (a bank other than ``active`` only from a valid
@@ -1225,3 +1226,66 @@ and medium for a missed budget or target.
        (20 cases), ``rc_policing``, ``policing_edges``,
        ``policing_wrap_short_cut``, ``admission_limits``, ``be_rate`` and
        ``forwarding`` pass, and mutants M24 and M25 are killed.
+   * - R7-32
+     - The placement of R7-29 still lost frames. A TT frame's end record, and
+       while a commit was pending or ``since`` was held every frame's lookup,
+       waited until the time base's position was valid again, and each
+       further set, step or ``CYCLE_LEN`` write restarted the time base's
+       division. With the schedule stopped, a 400,000 ns cycle, BE frames of
+       60 to 300 bytes with 5-byte gaps on every link, and 53
+       ``TIME_SET_HI`` writes 41 core cycles apart with a TT frame starting on
+       port 3 320 ns after the first, port 3 counted one ``TRUNCATED`` and 13
+       ``RX_DROPPED`` frames. With bank 0 running and a commit two cycles
+       ahead, 36 writes 58 core cycles apart from 100 ns after the boundary
+       lost 15 to 19 frames on every link. A lookup that waited past the
+       retire interval also took the epoch of a later cycle.
+     - high
+     - A frame's position no longer comes from the time base after its
+       conversion. A frame converted on an invalid position is placed from
+       its own converted arrival time t and the cycle length L that the time
+       base gives as the conversion ends, as floor(t / L) mod 2^32 and
+       t mod L, which is the position the time base gives for the same time.
+       ``hg_arrival_cycle`` releases every port's frames in start order and
+       divides in three serial divider lanes of 66 core cycles each. The
+       lookup and the end record take the released arrival, and neither waits
+       for the time base. Each port now has three lookup request entries,
+       which bound the frames between conversion and lookup, so every divided
+       frame finds a free lane and is placed 66 core cycles after its
+       conversion. The epoch is decided from the state of the placement
+       cycle, well inside the 16,384 ns in which the state keeps the bank of
+       every cycle. The host input may be held back while its frames are
+       divided. The rules are stated under Steps, sets and cycle length
+       changes, Epoch state and Host ports.
+     - Assertions ``a_unplaced_balance``, ``a_head_in_lane``,
+       ``a_lane_free_at_start``, ``a_result_only_busy``,
+       ``a_released_placed`` and ``a_released_in_cycle`` in
+       ``hg_arrival_cycle``. Top-level tests ``set_chain_tt_frame``,
+       ``set_chain_tt_frame_fast`` (600 to 1,200 writes 2 core cycles apart),
+       ``length_chain_tt_frame``, ``set_chain_commit`` and
+       ``length_chain_commit`` failed before the fix (5 to 20 frames lost per
+       port) and pass with it. ``recv_chain_min_gap``,
+       ``recv_chain_cycle_len`` and ``recv_chain_end`` hold every link at the
+       smallest gap with 64 to 68-byte frames through chains of 10.4 us of
+       writes 2 core cycles apart, with a commit and a retire interval, 200 ppm
+       fast receive clocks and host frames back to back. Before the fix every
+       port counted one ``TRUNCATED`` and 139 to 156 ``RX_DROPPED``, and with
+       it none, with every admitted TT frame sent by the entry of its
+       admission cycle. ``tt_admission_inside_long_burst`` now passes and has
+       left the known failures.
+   * - R7-33
+     - The table walker took the shadow bank for any cycle before ``since``,
+       also outside a retire interval, where ``since`` trails the cycle
+       number by 2^30. After a set that moved the cycle number by 2^30 to
+       3 x 2^30 (mod 2^32), the walker's cycle lay before ``since`` until
+       ``since`` followed the new number, and its seek read the shadow bank's
+       table. With three TT streams in bank 0, empty tables in bank 1 and no
+       commit, a set 3 x 2^29 + 2 cycles ahead made the seek count the
+       entries it passed over as ``TT_EMPTY``.
+     - medium
+     - The walker compares its cycle with ``since`` only while
+       ``since_held`` is set, as the bank rule of Epoch state does.
+     - Top-level tests ``walker_far_set`` (``TT_EMPTY`` 4 where 2 are
+       expected before the fix) and ``walker_far_sets`` (three far sets in a
+       row, then sets before and after the end of a retire interval, with
+       each landing cycle's frame sent by the entry of the bank that the
+       rules give), both failing before the fix and passing with it.
