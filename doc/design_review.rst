@@ -1280,8 +1280,9 @@ and medium for a missed budget or target.
        ``since`` followed the new number, and its seek read the shadow bank's
        table. With three TT streams in bank 0, empty tables in bank 1 and no
        commit, a set 3 x 2^29 + 2 cycles ahead made the seek count the
-       entries it passed over as ``TT_EMPTY``.
-     - medium
+       entries it passed over as ``TT_EMPTY``. With entries in the shadow
+       bank, the walker would have handled that bank's entries instead.
+     - high
      - The walker compares its cycle with ``since`` only while
        ``since_held`` is set, as the bank rule of Epoch state does.
      - Top-level tests ``walker_far_set`` (``TT_EMPTY`` 4 where 2 are
