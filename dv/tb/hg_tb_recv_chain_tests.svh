@@ -1,26 +1,26 @@
-localparam int ChainFirstStream = 1000;
-localparam int ChainWrites = 3000;
-localparam int ChainTtStreams = 10;
-localparam int unsigned ChainCycleNs = 50000;
-localparam int unsigned ChainOtherCycleNs = 49990;
-localparam int unsigned ChainBankOpen = 23000;
-localparam int unsigned ChainBankClose = 25000;
-localparam int ChainHostStream = 108;
+localparam int RecvFirstStream = 1000;
+localparam int RecvWrites = 3000;
+localparam int RecvTtStreams = 10;
+localparam int unsigned RecvCycleNs = 50000;
+localparam int unsigned RecvOtherCycleNs = 49990;
+localparam int unsigned RecvBankOpen = 23000;
+localparam int unsigned RecvBankClose = 25000;
+localparam int RecvHostStream = 108;
 
 // the hold of a commit is released in b + 4
 localparam int HoldReleaseCycles = 4;
 
 // An arrival is converted at most 0.5 us after it, so a set up to that long after an
 // arrival can still give it its timeline.
-localparam real ChainConvertNs = 500.0;
+localparam real RecvConvertNs = 500.0;
 
 // the due times of a TT frame and the later starts that the frame ahead of it can cause
-localparam real ChainSpreadNs = 120.0;
+localparam real RecvSpreadNs = 120.0;
 
 typedef enum int {
-  ChainFrozen,
-  ChainTwoCycles,
-  ChainLengths
+  RecvFrozen,
+  RecvTwoCycles,
+  RecvLengths
 } hg_chain_kind_e;
 
 class hg_recv_chain_tests extends hg_set_burst_tests;
@@ -39,7 +39,7 @@ class hg_recv_chain_tests extends hg_set_burst_tests;
   int              host_frames;
   int              host_in_chain;
   int              host_taken[int];
-  int              writes         = ChainWrites;
+  int              writes         = RecvWrites;
   real             host_rate_min  = 1.0e9;
   realtime         due_times      [$];
   hg_frame         due_frames     [$];
@@ -55,8 +55,8 @@ class hg_recv_chain_tests extends hg_set_burst_tests;
   function new(hg_tests base);
     super.new(base);
     void'($value$plusargs("CHAIN_WRITES=%d", writes));
-    first_stream = ChainFirstStream;
-    streams_b = ChainTtStreams;
+    first_stream = RecvFirstStream;
+    streams_b = RecvTtStreams;
     streams_c = 0;
   endfunction
 
@@ -79,11 +79,11 @@ class hg_recv_chain_tests extends hg_set_burst_tests;
     int first = 0;
     longint unsigned options[$];
     options.push_back(tt_cases.tt.cycle_len);
-    if (lengths.size() > 0 && at >= lengths_from - ChainConvertNs * 1000.0 && at <= lengths_to)
+    if (lengths.size() > 0 && at >= lengths_from - RecvConvertNs * 1000.0 && at <= lengths_to)
       options = lengths;
     foreach (timelines[j]) if (edge_at(timelines[j].cycle) <= at) first = j;
     for (int j = first; j < timelines.size(); j++) begin
-      if (j > first && edge_at(timelines[j].cycle) > at + ChainConvertNs * 1000.0) break;
+      if (j > first && edge_at(timelines[j].cycle) > at + RecvConvertNs * 1000.0) break;
       foreach (options[k]) begin
         longint this_one = verdict_at(ns_in(j, at), window, options[k]);
         if (this_one == -2 || (result != -3 && result != this_one)) return -2;
@@ -95,7 +95,7 @@ class hg_recv_chain_tests extends hg_set_burst_tests;
 
   function longint judge_due(realtime due, int window);
     longint result = -3;
-    for (real late = 0.0; late <= ChainSpreadNs; late += 20.0) begin
+    for (real late = 0.0; late <= RecvSpreadNs; late += 20.0) begin
       longint this_one = judge_converted(due + late * 1000.0, window);
       if (this_one == -2 || (result != -3 && result != this_one)) return -2;
       result = this_one;
@@ -190,7 +190,7 @@ class hg_recv_chain_tests extends hg_set_burst_tests;
     env.host_driver.back_to_back = 1'b1;
     while ($realtime < stop_at) begin
       while (env.host_driver.pending.size() < 2) begin
-        hg_frame frame = env.make_frame(stream_mac(ChainHostStream), HostPort, 60);
+        hg_frame frame = env.make_frame(stream_mac(RecvHostStream), HostPort, 60);
         env.host_driver.send(frame);
         host_frames++;
       end
@@ -226,7 +226,7 @@ class hg_recv_chain_tests extends hg_set_burst_tests;
     longint performed[$];
     for (int i = 0; i < count; i++) begin
       addresses.push_back(RegCycleLen);
-      words.push_back(i % 2 == 0 ? ChainOtherCycleNs : ChainCycleNs);
+      words.push_back(i % 2 == 0 ? RecvOtherCycleNs : RecvCycleNs);
       cycles.push_back(first + longint'(i * spacing_min));
     end
     fork
@@ -257,15 +257,15 @@ class hg_recv_chain_tests extends hg_set_burst_tests;
     end
     begin
       int code;
-      env.api.write_stream(1, ChainHostStream, env.model.streams[0][ChainHostStream], code);
-      if (code != TblOk) tb_error($sformatf("STREAM_WRITE %0d bank 1: status %0d", ChainHostStream, code));
+      env.api.write_stream(1, RecvHostStream, env.model.streams[0][RecvHostStream], code);
+      if (code != TblOk) tb_error($sformatf("STREAM_WRITE %0d bank 1: status %0d", RecvHostStream, code));
     end
     for (int port = 0; port < MacPorts; port++)
       for (int kind = 0; kind <= streams_b; kind++) begin
         int stream = stream_of(port, kind);
         bit b = window_of_kind(kind) == 1;
         tt_cases.sched.add_tt_stream(1, stream, env.model.streams[0][stream].port_mask, BurstMaxLen,
-                                     b ? ChainBankOpen : BurstOpenA, b ? ChainBankClose : BurstCloseA);
+                                     b ? RecvBankOpen : BurstOpenA, b ? RecvBankClose : BurstCloseA);
       end
     for (int port = 0; port < MacPorts; port++) tt_cases.tt.tables[1][port] = tt_cases.tt.tables[0][port];
     tt_cases.sched.load_tables(1);
@@ -291,7 +291,7 @@ class hg_recv_chain_tests extends hg_set_burst_tests;
   task chain_round(longint cycle, hg_chain_kind_e kind, output longint next_cycle);
     longint unsigned length = tt_cases.tt.cycle_len;
     real base = real'(cycle) * real'(length);
-    real start_ns = kind == ChainLengths ? 17000.0 : 6000.0;
+    real start_ns = kind == RecvLengths ? 17000.0 : 6000.0;
     longint first;
     longint unsigned values[$];
     bit [15:0] addresses[$];
@@ -309,10 +309,10 @@ class hg_recv_chain_tests extends hg_set_burst_tests;
     first = clock.cycle_reaching(64'(longint'(base + start_ns)));
     place_tt_before(base);
 
-    if (kind == ChainLengths) begin
+    if (kind == RecvLengths) begin
       began = edge_at(first);
       ended = began + real'(writes * spacing_min) * ctrl_vif.core_period;
-      lengths = '{ChainCycleNs, ChainOtherCycleNs};
+      lengths = '{RecvCycleNs, RecvOtherCycleNs};
       lengths_from = began;
       lengths_to = edge_at(first + writes * spacing_min + 60);
       chain_begin.push_back(began);
@@ -331,7 +331,7 @@ class hg_recv_chain_tests extends hg_set_burst_tests;
       tt_cases.tt.seek(env.model.ns_at($realtime));
       resume_ns = base + 28000.0;
     end else begin
-      longint unsigned first_value = kind == ChainTwoCycles ? 64'(cycle + 1) * length + 21000
+      longint unsigned first_value = kind == RecvTwoCycles ? 64'(cycle + 1) * length + 21000
           : 64'(cycle) * length + 21000;
       longint unsigned last_value = 64'(cycle) * length + 21000;
       for (int i = 0; i < writes; i++) values.push_back(i < writes / 2 ? first_value : last_value);
@@ -351,11 +351,11 @@ class hg_recv_chain_tests extends hg_set_burst_tests;
     // load on for 20 us after the chain, then the entries of the cycles of its frames
     tt_cases.wait_ns(resume_ns + 20000.0 < base + 45000.0 ? resume_ns + 20000.0 : base + 45000.0);
     be_load(1'b0);
-    if (kind == ChainTwoCycles) tt_cases.wait_ns(real'(cycle + 1) * real'(length) + 35000.0);
+    if (kind == RecvTwoCycles) tt_cases.wait_ns(real'(cycle + 1) * real'(length) + 35000.0);
     else tt_cases.wait_ns(base + 35000.0);
     round_losses(rounds_run, first_placed);
     rounds_run++;
-    next_cycle = kind == ChainTwoCycles ? cycle + 2 : cycle + 1;
+    next_cycle = kind == RecvTwoCycles ? cycle + 2 : cycle + 1;
   endtask
 
   // one window A frame per port ahead of the chain
@@ -506,7 +506,7 @@ class hg_recv_chain_tests extends hg_set_burst_tests;
       realtime start = outcome.frame.start_time;
       real latency;
       int egress = -1;
-      if (outcome.stream < 100 || outcome.stream > ChainHostStream) continue;
+      if (outcome.stream < 100 || outcome.stream > RecvHostStream) continue;
       for (int port = 0; port < AllPorts; port++) if (outcome.delivered[port]) egress = port;
       if (outcome.ingress == HostPort) begin
         foreach (chain_begin[k])
@@ -599,7 +599,7 @@ class hg_recv_chain_tests extends hg_set_burst_tests;
     longint receive_errors;
     string receive_text;
     begin_chains(1'b1, streams, cycle);
-    chain_round(cycle, ChainFrozen, cycle);
+    chain_round(cycle, RecvFrozen, cycle);
     commit_round(cycle, cycle);
     end_chains(streams, cycle, receive_errors, receive_text);
     tests.results = chain_text(receive_errors, receive_text);
@@ -612,8 +612,8 @@ class hg_recv_chain_tests extends hg_set_burst_tests;
     string receive_text;
     foreach (rx_vif[port]) rx_vif[port].period = 6400.0 * (1.0 - 200.0e-6);
     begin_chains(1'b0, streams, cycle);
-    chain_round(cycle, ChainLengths, cycle);
-    chain_round(cycle, ChainLengths, cycle);
+    chain_round(cycle, RecvLengths, cycle);
+    chain_round(cycle, RecvLengths, cycle);
     end_chains(streams, cycle, receive_errors, receive_text);
     begin
       hg_counter_t refused;
@@ -631,8 +631,8 @@ class hg_recv_chain_tests extends hg_set_burst_tests;
     longint receive_errors;
     string receive_text;
     begin_chains(1'b0, streams, cycle);
-    chain_round(cycle, ChainTwoCycles, cycle);
-    chain_round(cycle, ChainFrozen, cycle);
+    chain_round(cycle, RecvTwoCycles, cycle);
+    chain_round(cycle, RecvFrozen, cycle);
     end_chains(streams, cycle, receive_errors, receive_text);
     tests.results = chain_text(receive_errors, receive_text);
   endtask
