@@ -48,21 +48,27 @@ module hg_rc_policer
   } sweep_state_e;
 
   // RAM ports
-  logic     ram_write;
-  address_t ram_write_address;
-  state_t   ram_write_data;
+  logic     write_valid_d;
+  logic     write_valid_q;
+  address_t write_address_d;
+  address_t write_address_q;
+  state_t   write_data_d;
+  state_t   write_data_q;
   logic     ram_read;
   address_t ram_read_address;
   state_t   ram_read_data;
 
+  // writes reach the RAM from registers a cycle after they are decided, to
+  // keep the policing arithmetic off the write port, and a read misses both
+  // the write in flight and the one decided in its own cycle
   hg_ram_1r1w #(
       .DEPTH(STREAMS),
       .WIDTH(STATE_W)
   ) u_state_ram (
       .clk_i    (clk_i),
-      .wr_en_i  (ram_write),
-      .wr_addr_i(ram_write_address),
-      .wr_data_i(ram_write_data),
+      .wr_en_i  (write_valid_q),
+      .wr_addr_i(write_address_q),
+      .wr_data_i(write_data_q),
       .rd_en_i  (ram_read),
       .rd_addr_i(ram_read_address),
       .rd_data_o(ram_read_data)
@@ -72,9 +78,8 @@ module hg_rc_policer
   address_t        frame_stream_q;
   logic            frame_fresh_q;
   logic            frame_override_q;
-  logic            frame_updated_q;
+  logic            frame_from_write_q;
   state_t          frame_state_q;
-  state_t          frame_update_q;
   logic            frame_from_ram;
   state_t          frame_held;
   state_t          frame_state;
@@ -84,7 +89,7 @@ module hg_rc_policer
   logic     [31:0] interval_q;
 
   assign frame_from_ram = frame_fresh_q && !frame_override_q;
-  assign frame_held     = frame_updated_q ? frame_update_q : frame_state_q;
+  assign frame_held     = frame_from_write_q ? write_data_q : frame_state_q;
   assign frame_state    = frame_from_ram ? ram_read_data : frame_held;
 
   // policing of one state word
@@ -133,6 +138,9 @@ module hg_rc_policer
   sweep_state_e                     sweep_state_d;
   address_t                         sweep_stream_q;
   logic                             sweep_dirty_q;
+  logic                             sweep_bypass_q;
+  state_t                           sweep_written_q;
+  state_t                           sweep_checked;
   state_t                           sweep_data_q;
   logic         [             31:0] now_q;
   logic         [              3:0] sweep_wait_q;
@@ -145,8 +153,11 @@ module hg_rc_policer
   logic         [31-IDLE_AGE_BIT:0] age;
   logic                             stale;
 
-  assign age   = (32 - IDLE_AGE_BIT)'((now_q - ram_read_data.next) >> IDLE_AGE_BIT);
-  assign stale = !ram_read_data.idle && !age[31-IDLE_AGE_BIT] && (age != '0);
+  // the write in flight in the read cycle stands in for the word read
+  assign sweep_checked = sweep_bypass_q ? sweep_written_q : ram_read_data;
+
+  assign age   = (32 - IDLE_AGE_BIT)'((now_q - sweep_checked.next) >> IDLE_AGE_BIT);
+  assign stale = !sweep_checked.idle && !age[31-IDLE_AGE_BIT] && (age != '0);
 
   always_comb begin
     sweep_state_d = sweep_state_q;
@@ -196,11 +207,24 @@ module hg_rc_policer
 
   // frame accesses win both ports and the sweep takes the cycles they leave
   always_comb begin
-    ram_read          = read_valid_i || sweep_read;
-    ram_read_address  = read_valid_i ? address_t'(read_stream_i) : sweep_stream_q;
-    ram_write         = update_i || sweep_write;
-    ram_write_address = update_i ? frame_stream_q : sweep_stream_q;
-    ram_write_data    = update_i ? frame_update : sweep_word;
+    ram_read         = read_valid_i || sweep_read;
+    ram_read_address = read_valid_i ? address_t'(read_stream_i) : sweep_stream_q;
+    write_valid_d    = update_i || sweep_write;
+    write_address_d  = update_i ? frame_stream_q : sweep_stream_q;
+    write_data_d     = update_i ? frame_update : sweep_word;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_valid_q <= 1'b0;
+    end else begin
+      write_valid_q <= write_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    write_address_q <= write_address_d;
+    write_data_q    <= write_data_d;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -208,6 +232,7 @@ module hg_rc_policer
       sweep_state_q  <= SWEEP_INIT;
       sweep_stream_q <= '0;
       sweep_dirty_q  <= 1'b0;
+      sweep_bypass_q <= 1'b0;
       sweep_wait_q   <= '0;
       init_done_q    <= 1'b0;
       now_q          <= '0;
@@ -224,6 +249,9 @@ module hg_rc_policer
       // a frame update from the sweep read on, including one in the cycle of
       // the read itself, makes the swept word stale
       sweep_dirty_q <= (update_i && frame_stream_q == sweep_stream_q) || (sweep_dirty_q && !sweep_read);
+      if (sweep_read) begin
+        sweep_bypass_q <= write_valid_q && (write_address_q == sweep_stream_q);
+      end
 
       if (sweep_read || sweep_write || sweep_advance || sweep_state_q == SWEEP_CHECK) begin
         sweep_wait_q <= '0;
@@ -234,38 +262,46 @@ module hg_rc_policer
   end
 
   always_ff @(posedge clk_i) begin
+    if (sweep_read) begin
+      sweep_written_q <= write_data_q;
+    end
     if (sweep_state_q == SWEEP_CHECK) begin
-      sweep_data_q <= '{idle: 1'b1, next: ram_read_data.next};
+      sweep_data_q <= '{idle: 1'b1, next: sweep_checked.next};
     end
   end
 
   assign init_done_o    = init_done_q;
   assign sweep_urgent_o = (sweep_wait_q == 4'(URGENT_WAIT));
 
-  // The frame keeps its own copy of the state and follows every write to its
-  // stream, because the RAM output is lost to the next read and a same-cycle
-  // write returns the old word. A frame update joins the copy a cycle later,
-  // through frame_update_q and frame_updated_q, to keep the late update_i off
-  // the load select of frame_state_q, which follows only the sweep's writes.
+  // the frame keeps its own copy of the state and follows every write to its
+  // stream, because the RAM output is lost to the next read. a write decided
+  // in the read cycle and every frame update join the copy a cycle later from
+  // the write register, which keeps the late update_i off the load select of
+  // frame_state_q
+  logic read_hits_decided;
+  logic read_hits_in_flight;
+
+  assign read_hits_decided   = write_valid_d && (write_address_d == address_t'(read_stream_i));
+  assign read_hits_in_flight = write_valid_q && (write_address_q == address_t'(read_stream_i));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      frame_fresh_q    <= 1'b0;
-      frame_override_q <= 1'b0;
+      frame_fresh_q      <= 1'b0;
+      frame_override_q   <= 1'b0;
+      frame_from_write_q <= 1'b0;
     end else begin
-      frame_fresh_q <= read_valid_i;
+      frame_fresh_q      <= read_valid_i;
+      frame_from_write_q <= read_valid_i ? read_hits_decided : update_i;
       if (read_valid_i) begin
-        frame_override_q <= update_i ? (frame_stream_q == address_t'(read_stream_i))
-                                     : (sweep_write && sweep_stream_q == address_t'(read_stream_i));
+        frame_override_q <= read_hits_decided || read_hits_in_flight;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    frame_updated_q <= update_i;
-    frame_update_q  <= frame_update;
     if (read_valid_i) begin
       frame_stream_q     <= address_t'(read_stream_i);
-      frame_state_q      <= sweep_word;
+      frame_state_q      <= write_data_q;
       arrival_q          <= read_arrival_i;
       arrival_jitter_q   <= read_arrival_i + read_jitter_i;
       arrival_interval_q <= read_arrival_i + read_interval_i;
