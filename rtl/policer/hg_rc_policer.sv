@@ -140,7 +140,7 @@ module hg_rc_policer
   logic                             sweep_dirty_q;
   logic                             sweep_bypass_q;
   state_t                           sweep_written_q;
-  state_t                           sweep_checked;
+  logic         [             31:0] sweep_next;
   state_t                           sweep_data_q;
   logic         [             31:0] now_q;
   logic         [              3:0] sweep_wait_q;
@@ -150,14 +150,19 @@ module hg_rc_policer
   state_t                           sweep_word;
   logic                             sweep_read;
   logic                             sweep_advance;
-  logic         [31-IDLE_AGE_BIT:0] age;
   logic                             stale;
 
-  // the write in flight in the read cycle stands in for the word read
-  assign sweep_checked = sweep_bypass_q ? sweep_written_q : ram_read_data;
+  function automatic logic is_stale(state_t state, logic [31:0] now);
+    logic [31-IDLE_AGE_BIT:0] age;
+    age = (32 - IDLE_AGE_BIT)'((now - state.next) >> IDLE_AGE_BIT);
+    return !state.idle && !age[31-IDLE_AGE_BIT] && (age != '0);
+  endfunction
 
-  assign age   = (32 - IDLE_AGE_BIT)'((now_q - sweep_checked.next) >> IDLE_AGE_BIT);
-  assign stale = !sweep_checked.idle && !age[31-IDLE_AGE_BIT] && (age != '0);
+  // the write in flight in the read cycle stands in for the word read, and is
+  // judged apart and selected after the arithmetic to keep the select off the
+  // path from the RAM
+  assign stale = sweep_bypass_q ? is_stale(sweep_written_q, now_q) : is_stale(ram_read_data, now_q);
+  assign sweep_next = sweep_bypass_q ? sweep_written_q.next : ram_read_data.next;
 
   always_comb begin
     sweep_state_d = sweep_state_q;
@@ -266,7 +271,7 @@ module hg_rc_policer
       sweep_written_q <= write_data_q;
     end
     if (sweep_state_q == SWEEP_CHECK) begin
-      sweep_data_q <= '{idle: 1'b1, next: sweep_checked.next};
+      sweep_data_q <= '{idle: 1'b1, next: sweep_next};
     end
   end
 
@@ -274,10 +279,10 @@ module hg_rc_policer
   assign sweep_urgent_o = (sweep_wait_q == 4'(URGENT_WAIT));
 
   // the frame keeps its own copy of the state and follows every write to its
-  // stream, because the RAM output is lost to the next read. a write decided
-  // in the read cycle and every frame update join the copy a cycle later from
-  // the write register, which keeps the late update_i off the load select of
-  // frame_state_q
+  // stream, because the RAM output is lost to the next read, and a write
+  // decided in the read cycle or a frame update joins the copy a cycle later
+  // from the write register, to keep the late update_i off the load select
+  // of frame_state_q
   logic read_hits_decided;
   logic read_hits_in_flight;
 
