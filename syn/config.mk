@@ -65,12 +65,17 @@ export TNS_END_PERCENT = 100
 # hg_ingress_port holds 16 of the same fakeregfile_32x46 and gets the same.
 # hg_policer, with 32 register files, still overflowed in global routing
 # after 40 extra iterations at the general settings, so it gets the same too.
-# hg_egress_lane ended detailed routing at the general settings with one
-# end-of-line spacing violation on M4 between two read data pins of its entry
-# table, so it gets the same as well.
-ifneq ($(filter $(UNIT),hg_mac hg_ingress_port hg_policer hg_egress_lane),)
+ifneq ($(filter $(UNIT),hg_mac hg_ingress_port hg_policer),)
 export CORE_UTILIZATION = 20
 export PLACE_DENSITY = 0.45
+export MACRO_PLACE_HALO = 8 4
+endif
+
+# hg_egress_lane ended detailed routing at the general settings with one
+# end-of-line spacing violation on M4 between two read data pins of its entry
+# table, so its macros get the same pin edge room. At the lower utilization
+# of the units above its detailed routing outgrew the machine's 23 GB.
+ifeq ($(UNIT),hg_egress_lane)
 export MACRO_PLACE_HALO = 8 4
 endif
 
