@@ -827,7 +827,7 @@ class hg_set_burst_tests extends hg_arrival_tests;
     gaps[0] = 0;
   endfunction
 
-  // BE frames of 60 bytes with 5-byte gaps behind the TT frames that wait for the position
+  // BE frames of 60 bytes with 5-byte gaps behind the TT frames placed by division
   function void dense_load(bit on);
     foreach (burst_feeds[port]) begin
       burst_feeds[port].be_min = 60;
