@@ -80,6 +80,7 @@ module hg_policer
   logic                       sweep_urgent;
   logic                       s1_advance;
   logic                       s2_advance;
+  logic                       s3_advance;
 
   // arbitration, round robin over the ingress ports
   logic                       s1_valid_q;
@@ -188,9 +189,12 @@ module hg_policer
   logic          s2_valid_q;
   frame_t        s2_q;
   hg_cycle_num_t s2_target_q;
-  logic          s2_rc;
-  logic          s2_be;
-  logic          s2_checked;
+  logic          s3_valid_q;
+  frame_t        s3_q;
+  hg_cycle_num_t s3_target_q;
+  logic          s3_rc;
+  logic          s3_be;
+  logic          s3_checked;
 
   hg_rc_policer #(
       .STREAMS(STREAMS)
@@ -205,6 +209,7 @@ module hg_policer
       .read_arrival_i (s1_rec_q.arrival.continuous_ns[31:0]),
       .read_jitter_i  (s1_stream.rc_jitter),
       .read_interval_i(s1_stream.rc_interval),
+      .check_i        (s2_advance),
       .conform_o      (rc_conform),
       .update_i       (rc_update)
   );
@@ -214,52 +219,63 @@ module hg_policer
       .rst_ni         (rst_ni),
       .rate_i         (be_rate_i),
       .active_bank_i  (active_bank_i),
-      .query_port_i   (s2_q.port),
-      .query_bank_i   (s2_q.epoch),
-      .query_length_i (s2_q.length),
+      .query_port_i   (s3_q.port),
+      .query_bank_i   (s3_q.epoch),
+      .query_length_i (s3_q.length),
       .query_pass_o   (be_pass),
       .query_blocked_o(be_blocked),
       .debit_valid_i  (be_debit),
-      .debit_port_i   (s2_q.port),
-      .debit_bank_i   (s2_q.epoch),
-      .debit_length_i (s2_q.length)
+      .debit_port_i   (s3_q.port),
+      .debit_bank_i   (s3_q.epoch),
+      .debit_length_i (s3_q.length)
   );
 
   // policing, rate limit and buffer checks
   fill_t         queue_fill_q;
-  hg_in_reason_e s2_reason;
+  hg_in_reason_e s3_reason;
 
-  assign s2_rc      = (s2_q.tclass == HG_TC_RC0) || (s2_q.tclass == HG_TC_RC1);
-  assign s2_be      = s2_q.tclass <= HG_TC_BE5;
-  assign s2_checked = s2_q.reason == HG_IN_FORWARDED;
+  assign s3_rc      = (s3_q.tclass == HG_TC_RC0) || (s3_q.tclass == HG_TC_RC1);
+  assign s3_be      = s3_q.tclass <= HG_TC_BE5;
+  assign s3_checked = s3_q.reason == HG_IN_FORWARDED;
 
   always_comb begin
-    s2_reason = s2_q.reason;
-    if (s2_checked) begin
-      if (s2_rc && !rc_conform) begin
-        s2_reason = HG_IN_RC_POLICED;
-      end else if (s2_be && !be_pass) begin
-        s2_reason = HG_IN_BE_RATE;
-      end else if (s2_q.chain.denied) begin
-        s2_reason = HG_IN_BUFFER;
+    s3_reason = s3_q.reason;
+    if (s3_checked) begin
+      if (s3_rc && !rc_conform) begin
+        s3_reason = HG_IN_RC_POLICED;
+      end else if (s3_be && !be_pass) begin
+        s3_reason = HG_IN_BE_RATE;
+      end else if (s3_q.chain.denied) begin
+        s3_reason = HG_IN_BUFFER;
       end
     end
   end
 
-  // the sweep gets the state RAM ports whenever it has waited too long
-  assign s2_advance = s2_valid_q && (queue_fill_q != fill_t'(DEPTH)) && !(s2_be && be_blocked)
+  // A frame waits in s2 while its RC state word lands and is registered, and
+  // is judged in s3. The sweep gets the state RAM ports, which s1 and s3
+  // use, whenever it has waited too long.
+  assign s3_advance = s3_valid_q && (queue_fill_q != fill_t'(DEPTH)) && !(s3_be && be_blocked)
                    && !sweep_urgent;
+  assign s2_advance = s2_valid_q && (!s3_valid_q || s3_advance);
   assign s1_advance = s1_valid_q && (!s2_valid_q || s2_advance) && !sweep_urgent;
-  assign rc_update = s2_advance && s2_checked && s2_rc && rc_conform;
-  assign be_debit = s2_advance && s2_checked && s2_be && be_pass;
+  assign rc_update = s3_advance && s3_checked && s3_rc && rc_conform;
+  assign be_debit = s3_advance && s3_checked && s3_be && be_pass;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s2_valid_q <= 1'b0;
-    end else if (s1_advance) begin
-      s2_valid_q <= 1'b1;
-    end else if (s2_advance) begin
-      s2_valid_q <= 1'b0;
+      s3_valid_q <= 1'b0;
+    end else begin
+      if (s1_advance) begin
+        s2_valid_q <= 1'b1;
+      end else if (s2_advance) begin
+        s2_valid_q <= 1'b0;
+      end
+      if (s2_advance) begin
+        s3_valid_q <= 1'b1;
+      end else if (s3_advance) begin
+        s3_valid_q <= 1'b0;
+      end
     end
   end
 
@@ -282,31 +298,35 @@ module hg_policer
       };
       s2_target_q <= s1_rec_q.arrival.cycle_num;
     end
+    if (s2_advance) begin
+      s3_q        <= s2_q;
+      s3_target_q <= s2_target_q;
+    end
   end
 
   // TT frames ask for their slots on the way into the completion queue
   logic       tt_enq_valid_q;
   hg_tt_enq_t tt_enq_q;
-  logic       s2_tt_forward;
+  logic       s3_tt_forward;
 
-  assign s2_tt_forward = (s2_q.tclass == HG_TC_TT) && (s2_reason == HG_IN_FORWARDED);
+  assign s3_tt_forward = (s3_q.tclass == HG_TC_TT) && (s3_reason == HG_IN_FORWARDED);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tt_enq_valid_q <= 1'b0;
     end else begin
-      tt_enq_valid_q <= s2_advance && s2_tt_forward;
+      tt_enq_valid_q <= s3_advance && s3_tt_forward;
     end
   end
 
   always_ff @(posedge clk_i) begin
     tt_enq_q <= '{
-        port_mask: s2_q.port_mask[HG_MAC_PORTS-1:0],
-        stream: s2_q.stream,
-        handle: s2_q.chain.head,
-        length: s2_q.length,
-        is_sync: s2_q.is_sync,
-        target_cycle: s2_target_q
+        port_mask: s3_q.port_mask[HG_MAC_PORTS-1:0],
+        stream: s3_q.stream,
+        handle: s3_q.chain.head,
+        length: s3_q.length,
+        is_sync: s3_q.is_sync,
+        target_cycle: s3_target_q
     };
   end
 
@@ -325,8 +345,8 @@ module hg_policer
       queue_write_q <= '0;
       queue_read_q  <= '0;
     end else begin
-      queue_fill_q <= queue_fill_q + fill_t'(s2_advance) - fill_t'(queue_pop);
-      if (s2_advance) begin
+      queue_fill_q <= queue_fill_q + fill_t'(s3_advance) - fill_t'(queue_pop);
+      if (s3_advance) begin
         queue_write_q <= queue_write_q + 1'b1;
       end
       if (queue_pop) begin
@@ -336,9 +356,9 @@ module hg_policer
   end
 
   always_ff @(posedge clk_i) begin
-    if (s2_advance) begin
-      queue_q[queue_write_q]        <= s2_q;
-      queue_q[queue_write_q].reason <= s2_reason;
+    if (s3_advance) begin
+      queue_q[queue_write_q]        <= s3_q;
+      queue_q[queue_write_q].reason <= s3_reason;
     end
   end
 

@@ -19,6 +19,7 @@ module hg_rc_policer
     input logic       [31:0] read_jitter_i,
     input logic       [31:0] read_interval_i,
 
+    input  logic check_i,
     output logic conform_o,
     input  logic update_i
 );
@@ -40,9 +41,10 @@ module hg_rc_policer
 
   typedef logic [ADDR_W-1:0] address_t;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     SWEEP_INIT,
     SWEEP_READ,
+    SWEEP_LAND,
     SWEEP_CHECK,
     SWEEP_WRITE
   } sweep_state_e;
@@ -57,6 +59,7 @@ module hg_rc_policer
   logic     ram_read;
   address_t ram_read_address;
   state_t   ram_read_data;
+  state_t   ram_word_q;
 
   // writes reach the RAM from registers a cycle after they are decided, to
   // keep the policing arithmetic off the write port, and a read misses both
@@ -74,23 +77,13 @@ module hg_rc_policer
       .rd_data_o(ram_read_data)
   );
 
-  // checked frame and its view of the stream state
-  address_t        frame_stream_q;
-  logic            frame_fresh_q;
-  logic            frame_override_q;
-  logic            frame_from_write_q;
-  state_t          frame_state_q;
-  logic            frame_from_ram;
-  state_t          frame_held;
-  state_t          frame_state;
-  logic     [31:0] arrival_q;
-  logic     [31:0] arrival_jitter_q;
-  logic     [31:0] arrival_interval_q;
-  logic     [31:0] interval_q;
-
-  assign frame_from_ram = frame_fresh_q && !frame_override_q;
-  assign frame_held     = frame_from_write_q ? write_data_q : frame_state_q;
-  assign frame_state    = frame_from_ram ? ram_read_data : frame_held;
+  // The macro read and its row select take most of a cycle, so the read
+  // word goes straight into a register and every select and compare on it
+  // waits for the next cycle. The register holds the word read two cycles
+  // before and serves for that one cycle.
+  always_ff @(posedge clk_i) begin
+    ram_word_q <= ram_read_data;
+  end
 
   // policing of one state word
   typedef struct packed {
@@ -118,20 +111,50 @@ module hg_rc_policer
     return verdict;
   endfunction
 
-  // The RAM word arrives late in the cycle, so it is policed apart from the
-  // held copy and the source is selected after the arithmetic.
-  verdict_t ram_verdict;
-  verdict_t held_verdict;
-  verdict_t verdict;
-  state_t   frame_update;
+  // landing frame
+  address_t        land_stream_q;
+  logic            land_fresh_q;
+  logic            land_override_q;
+  logic            land_from_write_q;
+  logic            land_from_ram_q;
+  state_t          land_state_q;
+  logic     [31:0] land_arrival_q;
+  logic     [31:0] land_arrival_jitter_q;
+  logic     [31:0] land_arrival_interval_q;
+  logic     [31:0] land_interval_q;
+  state_t          land_state;
+  logic            land_hit;
+  logic            land_from_ram;
 
-  assign ram_verdict = police(ram_read_data, arrival_q, arrival_jitter_q, arrival_interval_q,
-                              interval_q);
-  assign held_verdict = police(frame_held, arrival_q, arrival_jitter_q, arrival_interval_q,
-                               interval_q);
-  assign verdict      = frame_from_ram ? ram_verdict : held_verdict;
-  assign conform_o    = verdict.conform;
-  assign frame_update = verdict.update;
+  // checked frame
+  address_t        check_stream_q;
+  logic            check_from_write_q;
+  logic            check_from_ram_q;
+  state_t          check_state_q;
+  logic     [31:0] check_arrival_q;
+  logic     [31:0] check_arrival_jitter_q;
+  logic     [31:0] check_arrival_interval_q;
+  logic     [31:0] check_interval_q;
+  state_t          check_state;
+  logic            check_hit;
+  verdict_t        verdict;
+
+  // Each frame keeps its own copy of the state word and follows every write
+  // to its stream until it leaves, because the RAM output is lost to the
+  // next read. A write decided in a cycle joins the copy a cycle later from
+  // the write register, to keep the late update_i off the load selects.
+  assign land_state = land_from_write_q ? write_data_q
+                    : land_from_ram_q ? ram_word_q : land_state_q;
+  assign check_state = check_from_write_q ? write_data_q
+                     : check_from_ram_q ? ram_word_q : check_state_q;
+
+  assign land_hit      = write_valid_d && (write_address_d == land_stream_q);
+  assign check_hit     = write_valid_d && (write_address_d == check_stream_q);
+  assign land_from_ram = land_fresh_q && !land_override_q;
+
+  assign verdict   = police(check_state, check_arrival_q, check_arrival_jitter_q,
+                            check_arrival_interval_q, check_interval_q);
+  assign conform_o = verdict.conform;
 
   // sweep
   sweep_state_e                     sweep_state_q;
@@ -140,13 +163,12 @@ module hg_rc_policer
   logic                             sweep_dirty_q;
   logic                             sweep_bypass_q;
   state_t                           sweep_written_q;
-  logic         [             31:0] sweep_next;
+  state_t                           sweep_found;
   state_t                           sweep_data_q;
   logic         [             31:0] now_q;
   logic         [              3:0] sweep_wait_q;
   logic                             init_done_q;
   logic                             sweep_write;
-  logic                             sweep_due;
   state_t                           sweep_word;
   logic                             sweep_read;
   logic                             sweep_advance;
@@ -158,11 +180,9 @@ module hg_rc_policer
     return !state.idle && !age[31-IDLE_AGE_BIT] && (age != '0);
   endfunction
 
-  // the write in flight in the read cycle stands in for the word read, and is
-  // judged apart and selected after the arithmetic to keep the select off the
-  // path from the RAM
-  assign stale = sweep_bypass_q ? is_stale(sweep_written_q, now_q) : is_stale(ram_read_data, now_q);
-  assign sweep_next = sweep_bypass_q ? sweep_written_q.next : ram_read_data.next;
+  // the write in flight in the read cycle stands in for the word read
+  assign sweep_found = sweep_bypass_q ? sweep_written_q : ram_word_q;
+  assign stale       = is_stale(sweep_found, now_q);
 
   always_comb begin
     sweep_state_d = sweep_state_q;
@@ -180,9 +200,10 @@ module hg_rc_policer
       SWEEP_READ: begin
         if (!read_valid_i) begin
           sweep_read    = 1'b1;
-          sweep_state_d = SWEEP_CHECK;
+          sweep_state_d = SWEEP_LAND;
         end
       end
+      SWEEP_LAND: sweep_state_d = SWEEP_CHECK;
       SWEEP_CHECK: begin
         if (stale && !sweep_dirty_q) begin
           sweep_state_d = SWEEP_WRITE;
@@ -205,9 +226,6 @@ module hg_rc_policer
     endcase
   end
 
-  // the sweep writes in these states unless a frame update takes the port
-  assign sweep_due = (sweep_state_q == SWEEP_INIT)
-                  || (sweep_state_q == SWEEP_WRITE && !sweep_dirty_q);
   assign sweep_word = (sweep_state_q == SWEEP_INIT) ? '{idle: 1'b1, next: '0} : sweep_data_q;
 
   // frame accesses win both ports and the sweep takes the cycles they leave
@@ -215,8 +233,8 @@ module hg_rc_policer
     ram_read         = read_valid_i || sweep_read;
     ram_read_address = read_valid_i ? address_t'(read_stream_i) : sweep_stream_q;
     write_valid_d    = update_i || sweep_write;
-    write_address_d  = update_i ? frame_stream_q : sweep_stream_q;
-    write_data_d     = update_i ? frame_update : sweep_word;
+    write_address_d  = update_i ? check_stream_q : sweep_stream_q;
+    write_data_d     = update_i ? verdict.update : sweep_word;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -253,12 +271,13 @@ module hg_rc_policer
 
       // a frame update from the sweep read on, including one in the cycle of
       // the read itself, makes the swept word stale
-      sweep_dirty_q <= (update_i && frame_stream_q == sweep_stream_q) || (sweep_dirty_q && !sweep_read);
+      sweep_dirty_q <= (update_i && check_stream_q == sweep_stream_q) || (sweep_dirty_q && !sweep_read);
       if (sweep_read) begin
         sweep_bypass_q <= write_valid_q && (write_address_q == sweep_stream_q);
       end
 
-      if (sweep_read || sweep_write || sweep_advance || sweep_state_q == SWEEP_CHECK) begin
+      if (sweep_read || sweep_write || sweep_advance || sweep_state_q == SWEEP_LAND
+          || sweep_state_q == SWEEP_CHECK) begin
         sweep_wait_q <= '0;
       end else if (sweep_wait_q != 4'(URGENT_WAIT)) begin
         sweep_wait_q <= sweep_wait_q + 1'b1;
@@ -271,18 +290,16 @@ module hg_rc_policer
       sweep_written_q <= write_data_q;
     end
     if (sweep_state_q == SWEEP_CHECK) begin
-      sweep_data_q <= '{idle: 1'b1, next: sweep_next};
+      sweep_data_q <= '{idle: 1'b1, next: sweep_found.next};
     end
   end
 
   assign init_done_o    = init_done_q;
   assign sweep_urgent_o = (sweep_wait_q == 4'(URGENT_WAIT));
 
-  // the frame keeps its own copy of the state and follows every write to its
-  // stream, because the RAM output is lost to the next read, and a write
-  // decided in the read cycle or a frame update joins the copy a cycle later
-  // from the write register, to keep the late update_i off the load select
-  // of frame_state_q
+  // A frame read while a write to its stream is in flight or decided takes
+  // that word in place of the RAM word, which misses both. The RAM word
+  // reaches the copy through ram_word_q in the cycle after it lands.
   logic read_hits_decided;
   logic read_hits_in_flight;
 
@@ -291,30 +308,54 @@ module hg_rc_policer
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      frame_fresh_q      <= 1'b0;
-      frame_override_q   <= 1'b0;
-      frame_from_write_q <= 1'b0;
+      land_fresh_q       <= 1'b0;
+      land_override_q    <= 1'b0;
+      land_from_write_q  <= 1'b0;
+      land_from_ram_q    <= 1'b0;
+      check_from_write_q <= 1'b0;
+      check_from_ram_q   <= 1'b0;
     end else begin
-      frame_fresh_q      <= read_valid_i;
-      frame_from_write_q <= read_valid_i ? read_hits_decided : update_i;
+      land_fresh_q <= read_valid_i;
       if (read_valid_i) begin
-        frame_override_q <= read_hits_decided || read_hits_in_flight;
+        land_override_q   <= read_hits_decided || read_hits_in_flight;
+        land_from_write_q <= read_hits_decided;
+        land_from_ram_q   <= 1'b0;
+      end else begin
+        land_from_write_q <= land_hit;
+        land_from_ram_q   <= land_from_ram;
+      end
+
+      if (check_i) begin
+        check_from_write_q <= land_hit;
+        check_from_ram_q   <= land_from_ram;
+      end else begin
+        check_from_write_q <= check_hit;
+        check_from_ram_q   <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (read_valid_i) begin
-      frame_stream_q     <= address_t'(read_stream_i);
-      frame_state_q      <= write_data_q;
-      arrival_q          <= read_arrival_i;
-      arrival_jitter_q   <= read_arrival_i + read_jitter_i;
-      arrival_interval_q <= read_arrival_i + read_interval_i;
-      interval_q         <= read_interval_i;
-    end else if (sweep_due && sweep_stream_q == frame_stream_q) begin
-      frame_state_q <= sweep_word;
+      land_stream_q           <= address_t'(read_stream_i);
+      land_state_q            <= write_data_q;
+      land_arrival_q          <= read_arrival_i;
+      land_arrival_jitter_q   <= read_arrival_i + read_jitter_i;
+      land_arrival_interval_q <= read_arrival_i + read_interval_i;
+      land_interval_q         <= read_interval_i;
     end else begin
-      frame_state_q <= frame_state;
+      land_state_q <= land_state;
+    end
+
+    if (check_i) begin
+      check_stream_q           <= land_stream_q;
+      check_state_q            <= land_state;
+      check_arrival_q          <= land_arrival_q;
+      check_arrival_jitter_q   <= land_arrival_jitter_q;
+      check_arrival_interval_q <= land_arrival_interval_q;
+      check_interval_q         <= land_interval_q;
+    end else begin
+      check_state_q <= check_state;
     end
   end
 
@@ -336,9 +377,24 @@ module hg_rc_policer
   end
 
   `HG_INVARIANT(sweep_round_bounded, clk_i, rst_ni, round_cycles_q <= ROUND_CYCLES_MAX)
+
+  // frame handover
+  logic land_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      land_valid_q <= 1'b0;
+    end else begin
+      land_valid_q <= read_valid_i || (land_valid_q && !check_i);
+    end
+  end
+
+  `HG_ASSERT(check_has_frame, clk_i, rst_ni, check_i |-> land_valid_q)
+  `HG_ASSERT(land_not_overwritten, clk_i, rst_ni, read_valid_i && land_valid_q |-> check_i)
 `endif
 
-  `HG_ASSERT(no_frames_during_init, clk_i, rst_ni, !init_done_q |-> !(read_valid_i || update_i))
+  `HG_ASSERT(no_frames_during_init, clk_i, rst_ni,
+             !init_done_q |-> !(read_valid_i || check_i || update_i))
   `HG_ASSERT(update_after_check, clk_i, rst_ni, update_i |-> conform_o)
   `HG_ASSERT(urgent_is_served, clk_i, rst_ni,
              sweep_urgent_o && !read_valid_i && !update_i |=> !sweep_urgent_o)
