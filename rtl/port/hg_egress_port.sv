@@ -275,8 +275,9 @@ module hg_egress_port
     assign stamp_valid = 1'b0;
     assign stamp_in    = '0;
   end else begin : g_launch
-    logic   launch_req_q;
-    hg_ns_t launch_ns_q;
+    logic    launch_req_q;
+    hg_ns_t  launch_ns_q;
+    hg_obs_t launch_obs_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -286,8 +287,14 @@ module hg_egress_port
       end
     end
 
+    // The observation is taken with the launch time in the accept cycle,
+    // where it was found valid, because a time jump in the next cycle would
+    // leave it invalid or in the new timeline.
     always_ff @(posedge clk_i) begin
-      if (accept) launch_ns_q <= fetch_i.launch_ns;
+      if (accept) begin
+        launch_ns_q  <= fetch_i.launch_ns;
+        launch_obs_q <= tx_obs_i;
+      end
     end
 
     hg_launch_to_tx u_launch (
@@ -295,7 +302,7 @@ module hg_egress_port
         .rst_ni     (rst_ni),
         .valid_i    (launch_req_q),
         .launch_ns_i(launch_ns_q),
-        .tx_obs_i   (tx_obs_i),
+        .tx_obs_i   (launch_obs_q),
         .valid_o    (stamp_valid),
         .launch_o   (stamp_in)
     );
