@@ -1436,6 +1436,32 @@ own checks.
        after the first chain must all be forwarded. The longest time from a
        BE frame's start on its link to the start of its copy is reported
        for frames before, inside and after the chains.
+   * - ``sync_frames_chain``
+     - Sync-type frames at line rate through chains of sets, with the
+       schedule of ``recv_chain_min_gap`` running and synchronization off.
+       Every XGMII port receives 60-byte frames with EtherType 0x88B5 and
+       type 0x01, 64 bytes on the wire with the gaps of
+       ``recv_chain_min_gap``, from 1,000 ns into a cycle to 20 us after the
+       last set. In each of two cycles a chain of 3,000 ``TIME_SET_HI``
+       writes, one every two core cycles, starts 6,000 ns into the cycle and
+       sets the time to 21,000 ns into it every time. In the first cycle the
+       frames of the even ports go to a destination that misses and those
+       of the odd ports to the port's BE stream, and in the second cycle the
+       other way round. No receive error may be counted, every frame must be
+       forwarded or dropped as the model says, and every counter is compared
+       with the model.
+   * - ``sync_frames_chain_mix``
+     - As ``sync_frames_chain``, with each frame chosen at random as a
+       sync-type frame or an ordinary BE frame of 60 bytes.
+   * - ``runt_chain_probe``
+     - A probe outside the line-rate rule, which covers frames of 64 bytes
+       and more. Every XGMII port receives runts with 5-byte gaps from
+       1,000 ns into a cycle to the last set of one chain as in
+       ``sync_frames_chain``, then BE frames of 64 to 68 wire bytes for
+       20 us. One runt in eight ends 0 to 4 bytes after its SFD, and the
+       others take 22 to 40 bytes on the wire. Every frame must be counted
+       under some reason at its link, and the test reports the frames that
+       are counted under none and any receive error other than ``RUNT``.
 
 Unit testbenches and proofs
 ---------------------------

@@ -38,6 +38,7 @@ package hg_tb_pkg;
   typedef class hg_walker_tests;
   typedef class hg_set_chain_tests;
   typedef class hg_recv_chain_tests;
+  typedef class hg_sync_rate_tests;
   `include "hg_tb_tests.svh"
   `include "hg_tb_underrun.svh"
   `include "hg_tb_mgmt_cases.svh"
@@ -69,4 +70,5 @@ package hg_tb_pkg;
   `include "hg_tb_walker_tests.svh"
   `include "hg_tb_set_chain_tests.svh"
   `include "hg_tb_recv_chain_tests.svh"
+  `include "hg_tb_sync_rate_tests.svh"
 endpackage

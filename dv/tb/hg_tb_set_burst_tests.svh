@@ -108,6 +108,14 @@ class hg_burst_feed;
   int                    be_max         = 200;
   int unsigned           be_sent;
 
+  // BE frames replaced by sync-type frames (a share in percent) or by runts
+  hg_tt_tests            sync_factory;
+  int                    sync_percent;
+  bit             [47:0] sync_mac;
+  int unsigned           sync_sent;
+  bit                    runts;
+  int unsigned           runts_sent;
+
   function new(hg_env environment, int port_index);
     env    = environment;
     port   = port_index;
@@ -141,7 +149,7 @@ class hg_burst_feed;
         int length = $urandom_range(be_max, be_min);
         if (due_times.size() == 0
             || $realtime + wire_time(be_max) + wire_time(length) + 100000.0 < due_times[0]) begin
-          driver.send(env.make_frame(be_mac, port, length));
+          driver.send(next_frame(length));
           be_sent++;
         end
       end
@@ -150,6 +158,28 @@ class hg_burst_feed;
 
   function bit idle();
     return due_times.size() == 0;
+  endfunction
+
+  // One runt in eight ends 0 to 4 bytes after its SFD and is stored with length 0. The
+  // others take 22 to 40 bytes on the wire with their FCS.
+  function hg_frame next_frame(int length);
+    if (runts) begin
+      hg_frame frame;
+      runts_sent++;
+      if ($urandom_range(7) == 0) begin
+        hg_bytes_t none;
+        frame = new(none);
+        frame.id = env.next_id++;
+        frame.wire_length = $urandom_range(4);
+        return frame;
+      end
+      return env.make_frame(be_mac, port, 18 + $urandom_range(18));
+    end
+    if (sync_percent > 0 && $urandom_range(99) < sync_percent) begin
+      sync_sent++;
+      return sync_factory.sync_frame(sync_mac, port, length, {$urandom, $urandom});
+    end
+    return env.make_frame(be_mac, port, length);
   endfunction
 endclass
 

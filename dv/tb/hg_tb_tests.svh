@@ -2393,6 +2393,10 @@ class hg_test_runner;
         hg_recv_chain_tests chains = new(tests);
         chains.run(name);
       end
+      "sync_frames_chain", "sync_frames_chain_mix", "runt_chain_probe": begin
+        hg_sync_rate_tests rates = new(tests);
+        rates.run(name);
+      end
       default: tb_error($sformatf("unknown test %s", name));
     endcase
     report(name, tests);
