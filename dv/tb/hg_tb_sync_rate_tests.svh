@@ -74,6 +74,8 @@ class hg_sync_rate_tests extends hg_recv_chain_tests;
     tt_cases.wait_ns(base + SyncChainStartNs - 1500.0);
     write_burst(addresses, words, cycles, effects, values);
     note_chain(edge_at(effects[0]), edge_at(effects[$]), values.size());
+    tb_info($sformatf("round %0d: sets in effect from %.1f to %.1f ns of simulation", rounds_run,
+                      edge_at(effects[0]) / 1000.0, edge_at(effects[$]) / 1000.0));
     tt_cases.wait_ns(real'(value) + 300.0);
     tt_cases.tt.seek(real'(value) + 150.0);
     tt_cases.wait_ns(real'(value) + 20000.0);
@@ -173,6 +175,7 @@ class hg_sync_rate_tests extends hg_recv_chain_tests;
     longint cycle;
     longint receive_errors;
     string receive_text;
+    void'($value$plusargs("SYNC_PERCENT=%d", percent));
     begin_chains(1'b0, streams, cycle);
     sync_load(percent, 0);
     frozen_round(cycle, 1'b0, cycle);
@@ -191,6 +194,7 @@ class hg_sync_rate_tests extends hg_recv_chain_tests;
     string receive_text;
     longint totals[MacPorts];
     longint uncounted = 0;
+    longint runts_counted = 0;
     string ports_text = "";
     begin_chains(1'b0, streams, cycle);
     frozen_round(cycle, 1'b1, cycle);
@@ -201,6 +205,11 @@ class hg_sync_rate_tests extends hg_recv_chain_tests;
     tests.check_link_errors();
     receive_losses(receive_errors, receive_text);
     counted(totals);
+    for (int port = 0; port < MacPorts; port++) begin
+      hg_counter_t counter;
+      env.api.read_counter(0, 16 * port + ReasonRunt, counter);
+      runts_counted += longint'(counter.frames);
+    end
     foreach (totals[port]) begin
       longint missing = longint'(burst_feeds[port].be_sent) - totals[port];
       uncounted += missing;
@@ -211,7 +220,8 @@ class hg_sync_rate_tests extends hg_recv_chain_tests;
         {
           "%0d chain of %0d writes, %0d core cycles apart, %.0f ns; %0d runts of 0 to 40 wire ",
           "bytes with 5-byte gaps on every port from 5 us before the chain to its last set, then ",
-          "%0d frames of 64 to 68 wire bytes; counted as RUNT %0d; receive errors %0d (%s); ",
+          "%0d frames of 64 to 68 wire bytes; counted as RUNT %0d, by the model %0d; other ",
+          "receive errors %0d (%s); ",
           "frames counted under no reason %0d (by port %s); frames expected forwarded and ",
           "never sent %0d; frames the model did not expect %0d"
         },
@@ -221,6 +231,7 @@ class hg_sync_rate_tests extends hg_recv_chain_tests;
         chain_span_max,
         runts_sent(),
         be_offered() - runts_sent(),
+        runts_counted,
         env.model.count_final(ReasonRunt),
         receive_errors,
         receive_text,
