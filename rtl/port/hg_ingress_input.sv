@@ -81,7 +81,7 @@ module hg_ingress_input
   hg_len_t                                        request_length;
 
   // A start word is held back while the frame before it is still open (it is
-  // closed as truncated first), while the frame queues or the two sync slots
+  // closed as truncated first), while the frame queues or the sync slots
   // are full, and while the domain observation is invalid, which lasts a few
   // cycles after a time jump.
   always_comb begin

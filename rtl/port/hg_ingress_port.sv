@@ -55,7 +55,8 @@ module hg_ingress_port
   // Lookup requests wait for the bank of their arrival cycle, which is known
   // about 12 cycles after the start word, or 77 when the arrival is divided.
   // Three entries keep a link at line rate in either case and the host at one
-  // frame every eight cycles while the arbiter serves other ports.
+  // frame every eight cycles while the arbiter serves other ports. The
+  // placement has a divider lane per entry.
   localparam int unsigned REQUESTS = 3;
   localparam int unsigned WORD_COUNT_W = 12;
   localparam int unsigned STAGING_W = $clog2(STAGING_BEATS);

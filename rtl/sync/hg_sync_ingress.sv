@@ -170,18 +170,25 @@ module hg_sync_ingress
   end
 
   // Every frame in flight keeps a small entry in frame order. The payload
-  // fields of a sync frame sit in one of two slots from its parse to its end
-  // record, and the port holds the next start while both slots are taken, so
-  // a frame always finds a slot at its parse. A dropped frame could otherwise
-  // retire before its beats are gone, so retire waits for the beat writer.
-  localparam int unsigned SLOTS = 2;
+  // fields of a sync frame sit in a slot from its parse to its end record, and
+  // the port holds the next start while every slot is taken, so a frame always
+  // finds a slot at its parse. A dropped frame could otherwise retire before
+  // its beats are gone, so retire waits for the beat writer.
+  //
+  // A slot is held for about 90 core cycles while arrivals are divided, and a
+  // link brings a 64-byte frame every 36.8 core cycles, so three slots would
+  // leave only a few cycles for lookup and buffer contention. Four slots keep
+  // the three lookup request entries the only limit on the frame rate.
+  localparam int unsigned SLOTS = 4;
+  localparam int unsigned SLOT_W = $clog2(SLOTS);
+  localparam int unsigned SLOT_COUNT_W = $clog2(SLOTS + 1);
   localparam int unsigned CONTS = 4;
   localparam int unsigned CONT_W = $clog2(CONTS);
 
   typedef struct packed {
-    logic  sync;
+    logic sync;
     tags_e tags;
-    logic  slot;
+    logic [SLOT_W-1:0] slot;
   } meta_t;
 
   typedef struct packed {
@@ -192,28 +199,29 @@ module hg_sync_ingress
     logic [63:0]            correction;
   } slot_t;
 
-  meta_t               meta_q       [FRAMES];
-  slot_t               slot_q       [ SLOTS];
-  logic     [    63:0] corrected_q  [ SLOTS];
-  logic     [    47:0] cont_q       [ CONTS];
-  logic     [CONT_W:0] cont_write_q;
-  logic     [CONT_W:0] cont_read_q;
-  logic                slot_next_q;
-  logic     [     1:0] slot_count_q;
-  pointer_t            parse_ptr_q;
-  pointer_t            join_ptr_q;
-  pointer_t            joined_ptr_q;
-  pointer_t            writer_ptr_q;
-  pointer_t            retire_ptr_q;
-  meta_t               parse_meta;
-  meta_t               writer_meta;
+  meta_t                       meta_q       [FRAMES];
+  slot_t                       slot_q       [ SLOTS];
+  logic     [            63:0] corrected_q  [ SLOTS];
+  logic     [            47:0] cont_q       [ CONTS];
+  logic     [        CONT_W:0] cont_write_q;
+  logic     [        CONT_W:0] cont_read_q;
+  logic     [      SLOT_W-1:0] slot_next_q;
+  logic     [SLOT_COUNT_W-1:0] slot_count_q;
+  logic     [        CONT_W:0] cont_fill;
+  pointer_t                    parse_ptr_q;
+  pointer_t                    join_ptr_q;
+  pointer_t                    joined_ptr_q;
+  pointer_t                    writer_ptr_q;
+  pointer_t                    retire_ptr_q;
+  meta_t                       parse_meta;
+  meta_t                       writer_meta;
   // only the beat writer needs the tag count
   /* verilator lint_off UNUSEDSIGNAL */
-  meta_t               join_meta;
-  meta_t               retire_meta;
+  meta_t                       join_meta;
+  meta_t                       retire_meta;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                allocate;
-  logic                release_slot;
+  logic                        allocate;
+  logic                        release_slot;
 
   assign parse_meta   = '{sync: parsed.sync, tags: parsed.tags, slot: slot_next_q};
   assign join_meta    = meta_q[join_ptr_q[INDEX_W-1:0]];
@@ -224,21 +232,21 @@ module hg_sync_ingress
 
   // join: the correction less the arrival in continuous ns times 2^16, in
   // two 24-bit halves, one frame per cycle
-  logic         join_start;
-  logic         join_valid_q;
-  logic         join_sync_q;
-  logic         join_slot_q;
-  logic  [23:0] join_low_q;
-  logic         join_borrow_q;
-  logic  [23:0] join_high_q;
-  logic  [23:0] join_cont_high_q;
-  logic  [15:0] join_frac_q;
-  logic  [24:0] join_low;
+  logic               join_start;
+  logic               join_valid_q;
+  logic               join_sync_q;
+  logic  [SLOT_W-1:0] join_slot_q;
+  logic  [      23:0] join_low_q;
+  logic               join_borrow_q;
+  logic  [      23:0] join_high_q;
+  logic  [      23:0] join_cont_high_q;
+  logic  [      15:0] join_frac_q;
+  logic  [      24:0] join_low;
   // only the correction of a slot takes part in the join
   /* verilator lint_off UNUSEDSIGNAL */
-  slot_t        join_slot;
+  slot_t              join_slot;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic  [47:0] join_cont;
+  logic  [      47:0] join_cont;
 
   assign join_slot  = slot_q[join_meta.slot];
   assign join_cont  = cont_q[cont_read_q[CONT_W-1:0]];
@@ -254,7 +262,7 @@ module hg_sync_ingress
       retire_ptr_q <= '0;
       cont_write_q <= '0;
       cont_read_q  <= '0;
-      slot_next_q  <= 1'b0;
+      slot_next_q  <= '0;
       slot_count_q <= '0;
       join_valid_q <= 1'b0;
     end else begin
@@ -262,9 +270,9 @@ module hg_sync_ingress
         parse_ptr_q <= parse_ptr_q + 1'b1;
       end
       if (allocate) begin
-        slot_next_q <= !slot_next_q;
+        slot_next_q <= slot_next_q + 1'b1;
       end
-      slot_count_q <= slot_count_q + 2'(allocate) - 2'(release_slot);
+      slot_count_q <= slot_count_q + SLOT_COUNT_W'(allocate) - SLOT_COUNT_W'(release_slot);
       if (arrival_valid_i) begin
         cont_write_q <= cont_write_q + 1'b1;
       end
@@ -369,18 +377,19 @@ module hg_sync_ingress
     $error("FRAMES must be a power of two");
   end
 
+  assign cont_fill = cont_write_q - cont_read_q;
+
   `HG_INVARIANT(a_parse_bounded, clk_i, rst_ni,
                 32'(pointer_t'(parse_ptr_q - retire_ptr_q)) <= FRAMES)
   `HG_INVARIANT(a_join_behind_parse, clk_i, rst_ni,
                 32'(pointer_t'(parse_ptr_q - join_ptr_q)) <= FRAMES)
   `HG_INVARIANT(a_writer_behind_join, clk_i, rst_ni,
                 32'(pointer_t'(joined_ptr_q - writer_ptr_q)) <= FRAMES)
-  `HG_INVARIANT(a_arrivals_bounded, clk_i, rst_ni,
-                32'(CONT_W'(cont_write_q - cont_read_q)) <= CONTS)
+  `HG_INVARIANT(a_arrivals_bounded, clk_i, rst_ni, 32'(cont_fill) <= CONTS)
   `HG_INVARIANT(a_slots_bounded, clk_i, rst_ni, 32'(slot_count_q) <= SLOTS)
   `HG_ASSERT(a_slot_at_parse, clk_i, rst_ni, allocate |-> 32'(slot_count_q) < SLOTS)
   `HG_ASSERT(a_arrival_room, clk_i, rst_ni,
-             arrival_valid_i |-> 32'(CONT_W'(cont_write_q - cont_read_q)) < CONTS || join_start)
+             arrival_valid_i |-> 32'(cont_fill) < CONTS || join_start)
   `HG_ASSERT(a_retire_has_fields, clk_i, rst_ni, retire_i |-> fields_ready_o)
   `HG_ASSERT(a_pop_after_edit, clk_i, rst_ni, beat_pop_i |-> edit_ready_o)
 

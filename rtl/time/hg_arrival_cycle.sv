@@ -1,7 +1,8 @@
 module hg_arrival_cycle
   import hg_pkg::*;
 #(
-    parameter int unsigned FRAMES = 8
+    parameter int unsigned FRAMES = 8,
+    parameter int unsigned LANES  = 3
 ) (
     input logic clk_i,
     // disable iff in the assertions samples the reset as a plain signal
@@ -20,20 +21,13 @@ module hg_arrival_cycle
 
   `include "hg_assert.svh"
 
-  // A lane is taken for 66 core cycles per arrival. Three lanes leave one free
-  // at every conversion, because the ingress port has at most three frames
-  // between their start and their lookup.
-  localparam int unsigned LANES = 3;
-  localparam int unsigned LANE_W = $clog2(LANES);
-  localparam int unsigned WAITING = (FRAMES > LANES) ? FRAMES - LANES : 1;
+  // A lane is taken for 66 core cycles per arrival. The ingress port starts a
+  // frame only with a free lookup request entry and frees the entry after the
+  // placement, so with a lane per entry every conversion finds a free lane.
+  localparam int unsigned LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
   localparam int unsigned COUNT_W = $clog2(FRAMES + 1);
 
   typedef logic [LANE_W-1:0] lane_t;
-
-  typedef struct packed {
-    hg_ns_t       ns;
-    hg_cycle_ns_t length;
-  } dividend_t;
 
   function automatic lane_t next_lane(lane_t lane);
     return (32'(lane) == LANES - 1) ? '0 : lane + 1'b1;
@@ -87,10 +81,6 @@ module hg_arrival_cycle
   logic          lane_release;
   logic          lane_free;
   logic          start;
-  logic          start_direct;
-  logic          start_waiting;
-  dividend_t     incoming;
-  dividend_t     dividend;
 
   assign result_ready = lane_done[release_lane_q] || lane_finished_q[release_lane_q];
   assign queue_pop    = !queue_empty && (head.cycle_valid || result_ready);
@@ -98,31 +88,7 @@ module hg_arrival_cycle
 
   assign lane_free = !lane_busy_q[start_lane_q];
 
-  // arrivals waiting for a lane
-  logic                    waiting_push;
-  logic                    waiting_empty;
-  dividend_t               waiting_head;
-  logic      [COUNT_W-1:0] waiting_q;
-
-  assign start_waiting = !waiting_empty && lane_free;
-  assign start_direct  = valid_i && !incoming_placed && waiting_empty && lane_free;
-  assign waiting_push  = valid_i && !incoming_placed && !start_direct;
-  assign start         = start_waiting || start_direct;
-  assign incoming      = '{ns: arrival_i.ns, length: cycle_len_ns_i};
-  assign dividend      = start_waiting ? waiting_head : incoming;
-
-  hg_ingress_fifo #(
-      .WIDTH($bits(dividend_t)),
-      .DEPTH(WAITING)
-  ) u_waiting (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (waiting_push),
-      .data_i (incoming),
-      .pop_i  (start_waiting),
-      .data_o (waiting_head),
-      .empty_o(waiting_empty)
-  );
+  assign start = valid_i && !incoming_placed;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     assign lane_start[lane] = start && start_lane_q == lane_t'(lane);
@@ -131,8 +97,8 @@ module hg_arrival_cycle
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .start_i    (lane_start[lane]),
-        .dividend_i (dividend.ns),
-        .divisor_i  (dividend.length),
+        .dividend_i (arrival_i.ns),
+        .divisor_i  (cycle_len_ns_i),
         .done_o     (lane_done[lane]),
         .quotient_o (lane_quotient[lane]),
         .remainder_o(lane_remainder[lane])
@@ -164,7 +130,6 @@ module hg_arrival_cycle
     if (!rst_ni) begin
       start_lane_q   <= '0;
       release_lane_q <= '0;
-      waiting_q      <= '0;
     end else begin
       if (start) begin
         start_lane_q <= next_lane(start_lane_q);
@@ -172,7 +137,6 @@ module hg_arrival_cycle
       if (lane_release) begin
         release_lane_q <= next_lane(release_lane_q);
       end
-      waiting_q <= waiting_q + COUNT_W'(waiting_push) - COUNT_W'(start_waiting);
     end
   end
 
@@ -231,7 +195,7 @@ module hg_arrival_cycle
   always_ff @(posedge clk_i) begin
     for (int lane = 0; lane < int'(LANES); lane++) begin
       if (lane_start[lane]) begin
-        lane_length_q[lane] <= dividend.length;
+        lane_length_q[lane] <= cycle_len_ns_i;
       end
     end
     if (lane_release) begin
@@ -239,12 +203,11 @@ module hg_arrival_cycle
     end
   end
 
-  // every unplaced arrival is either waiting or in a lane, and the oldest is
-  // the one in the release lane
-  `HG_INVARIANT(a_unplaced_balance, clk_i, rst_ni,
-                32'(unplaced_q) == 32'(waiting_q) + 32'(lanes_busy))
+  // every unplaced arrival is in a lane, the oldest in the release lane
+  `HG_ASSERT_IMPLIES(a_lane_at_conversion, clk_i, rst_ni, start, lane_free)
+  `HG_INVARIANT(a_unplaced_in_lanes, clk_i, rst_ni, 32'(unplaced_q) == 32'(lanes_busy))
   `HG_ASSERT_IMPLIES(a_head_in_lane, clk_i, rst_ni, !queue_empty && !head.cycle_valid,
-                     lane_busy_q[release_lane_q] || start_waiting)
+                     lane_busy_q[release_lane_q])
   `HG_ASSERT_IMPLIES(a_released_placed, clk_i, rst_ni, valid_o, arrival_o.cycle_valid)
   `HG_ASSERT_IMPLIES(a_released_in_cycle, clk_i, rst_ni, valid_o && released_divided_q,
                      released_length_q != '0 && arrival_o.cycle_ns < released_length_q)
