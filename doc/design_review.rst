@@ -903,7 +903,7 @@ and medium for a missed budget or target.
        start word, not the time of the edge that sampled its first beat. The
        host port loads the first beat into its output register whenever that
        register is free, and the ingress port holds a start word back while
-       the frame before it is being closed, while both sync slots are full
+       the frame before it is being closed, while its sync slots are full
        and while its frame queue is full, so every cycle of such a hold made
        the arrival one core cycle later. Sync frames sent back to back from
        the host left with a ``correction`` field showing an arrival up to

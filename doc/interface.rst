@@ -214,7 +214,10 @@ the terminate character (0xFD). The last four bytes before it are the FCS.
 Every frame whose start character follows the previous terminate by at least
 5 bytes, the smallest gap that IEEE 802.3 lets a receiver see, is received. A
 start that follows a terminate more closely can be lost without being
-counted.
+counted. While frames are placed in their cluster cycles by division after a
+step, a set or a cycle length change, the rule covers frames of 64 bytes and
+more, and a long run of shorter frames can fill the receive FIFO (see Steps,
+sets and cycle length changes under Time-triggered dispatch).
 
 .. list-table:: Receive errors
    :header-rows: 1

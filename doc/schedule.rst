@@ -261,18 +261,26 @@ their cycle sends them, and meanwhile further frames of the stream may find the
 slot full.
 
 The cycle position of a frame is the cluster cycle number and the ns within the
-cycle of its arrival time. The ingress port converts the frame's start stamp to
-synchronized time about ten core cycles after the start word has left the
-receive FIFO, in the timeline in force at that conversion. When the time base's
-position is valid at the conversion, the frame takes its position from it.
-Otherwise the position is worked out from the arrival time t (in ns) and the
-cycle length L that the time base gives as the conversion ends:
+cycle of its arrival time. The ingress port takes the time, the cycle fields
+and whether the position is valid from the time bus in the core cycle in which
+the start word leaves the receive FIFO. It converts the frame's start stamp to
+synchronized time in that timeline, and the conversion ends 9 core cycles
+later. When the position was valid, the frame takes its position from the
+cycle fields. Otherwise the position is worked out from the arrival time t (in
+ns) and the cycle length L that the time bus shows as the conversion ends:
 
     cycle number = floor(t / L) mod 2^32,    ns within the cycle = t mod L,
 
 both 0 when L is 0. This is the position that the time base gives for the same
 time, so a step, set or length change made after the conversion does not move
 the frame.
+
+The time bus marks the position invalid 2 core cycles after the clock edge that
+writes ``CYCLE_LEN`` and shows the new length 3 core cycles after it. A frame
+whose start word leaves the receive FIFO after the position became invalid is
+therefore divided by the new length. A frame whose position was already invalid
+and whose conversion ends 1 or 2 core cycles after the write is still divided
+by the previous length, and after a write from 0 it is placed at cycle 0, ns 0.
 
 Each ingress port places its frames in start order. A frame converted on an
 invalid position is placed 66 core cycles after its conversion, in one of three
@@ -281,9 +289,19 @@ after its conversion, or in the core cycle after the frame ahead of it if that
 one is placed later. No frame is placed more than 66 core cycles after its
 conversion. Its lookup and its end record go on only once it is placed, and
 nothing in the switch waits for the time base's position to become valid again.
-A link therefore receives frames of 64 bytes and more at line rate through any
-sequence of steps, sets and length changes, and the host input may be held back
-through ``tready`` while its frames are divided.
+
+A port starts a frame only while one of its three lookup request entries is
+free. The entry is taken at the frame's header and freed at its lookup, about
+78 core cycles after the start word when the frame is divided, and each entry
+has a divider lane of its own. While its frames are divided, a port therefore
+takes at most three frames per 78 core cycles (135.7 ns). A link receives frames
+of 64 bytes and more at line rate through any sequence of steps, sets and length
+changes, because at the smallest gap they follow each other 64 ns apart. Runts
+at the smallest gap can arrive faster, so a long run of them during a chain of
+steps, sets or length writes can fill the receive FIFO, which then cuts
+frames (``TRUNCATED``) or drops them (``RX_DROPPED``). The host input is held back
+through ``tready`` to the same three frames per 78 core cycles while its frames
+are divided.
 
 Stopped and unsynchronized operation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -396,10 +414,17 @@ it 2^30 cycles behind the current cycle number with ``since_held`` clear.
 A frame's epoch selects the stream record used by the lookup and by admission
 and the BE rate bucket, and it is stored with the frame. It is the bank of the
 cluster cycle of the frame's arrival time (its admission cycle). The ingress
-port converts the frame's start stamp at most 0.5 us after the arrival and
-places the frame at most 66 core cycles later (see Steps, sets and cycle length
-changes). It decides the epoch from the epoch state of the core cycle in which
-the frame is placed. The state keeps the bank of every cycle unchanged from the
+port converts the frame's start stamp at most 0.5 us after the arrival, and
+about 45 ns after it when the frames ahead of it on the link are of 64 bytes and
+more, through any sequence of steps, sets and length changes. A frame that
+waits in the receive FIFO behind a long run of runts while arrivals are divided
+is the exception, and it can be converted up to about 3 us after its arrival.
+The port places the frame at most 66 core cycles after the conversion (see
+Steps, sets and cycle length changes) and decides the epoch from the epoch
+state of the core cycle in which the frame is placed. A frame can therefore
+take a different bank from the one its cycle had at its arrival only if the
+retire interval ends, a pending commit is aborted or the schedule is stopped
+between its arrival and its placement. The state keeps the bank of every cycle unchanged from the
 commit point to 16,384 ns after the activation, so a frame that arrives in
 cycle P - 1 and reaches the ingress port after the boundary still takes the old
 bank, and a frame that arrives in cycle P takes the new one. A host frame takes

@@ -80,10 +80,10 @@ holds its next end-of-frame record until there is room, so no record is lost.
 A record reaches the unit within 40 core cycles after the frame leaves its
 ingress port when no other port competes.
 
-An ingress port keeps the payload fields of at most two sync frames, from the
-frame's header to its end record. While it keeps two, the port accepts no
-start of a further frame, so a host input that sends sync frames back to back
-runs below one beat per core cycle.
+An ingress port keeps the payload fields of at most four sync frames, from the
+frame's header to its end record. While it keeps four, the port accepts no
+start of a further frame, which can hold back a host input that sends sync
+frames back to back.
 
 Readings
 ~~~~~~~~

@@ -1156,7 +1156,7 @@ own checks.
      - The arrival time of host frames. The host input holds ``tvalid`` high
        and offers each beat in the cycle after the handshake of the beat
        before it, so the ingress port has reason to hold back the start of a
-       frame: two sync frames still kept, or the previous frame not yet
+       frame: four sync frames still kept, or the previous frame not yet
        closed. Sync frames of 60 to 260 bytes with zero to two tags go back
        to back, two to five at a time, to the host output, which is always
        ready. The arrival in continuous time that each copy's correction
