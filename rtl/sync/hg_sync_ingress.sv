@@ -175,10 +175,10 @@ module hg_sync_ingress
   // finds a slot at its parse. A dropped frame could otherwise retire before
   // its beats are gone, so retire waits for the beat writer.
   //
-  // A slot is held for about 90 core cycles while arrivals are divided, and a
-  // link brings a 64-byte frame every 36.8 core cycles, so three slots would
-  // leave only a few cycles for lookup and buffer contention. Four slots keep
-  // the three lookup request entries the only limit on the frame rate.
+  // While arrivals are divided, a slot is freed about 87 core cycles after the
+  // start word of its frame. A link brings a 64-byte frame every 36.8 core
+  // cycles, so three slots would leave about 20 cycles for lookup and buffer
+  // waits, and four leave about 60.
   localparam int unsigned SLOTS = 4;
   localparam int unsigned SLOT_W = $clog2(SLOTS);
   localparam int unsigned SLOT_COUNT_W = $clog2(SLOTS + 1);
