@@ -85,8 +85,7 @@ module hg_ingress_lookup
 
   // cycle position of each arrival, released in start order
   hg_arrival_cycle #(
-      .FRAMES(FRAMES),
-      .LANES (REQUESTS)
+      .LANES(REQUESTS)
   ) u_place (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),

@@ -1,8 +1,7 @@
 module hg_arrival_cycle
   import hg_pkg::*;
 #(
-    parameter int unsigned FRAMES = 8,
-    parameter int unsigned LANES  = 3
+    parameter int unsigned LANES = 3
 ) (
     input logic clk_i,
     // disable iff in the assertions samples the reset as a plain signal
@@ -23,9 +22,10 @@ module hg_arrival_cycle
 
   // A lane is taken for 66 core cycles per arrival. The ingress port starts a
   // frame only with a free lookup request entry and frees the entry after the
-  // placement, so with a lane per entry every conversion finds a free lane.
+  // placement, so with a lane per entry every conversion finds a free lane,
+  // and no more frames than lanes wait in the queue.
   localparam int unsigned LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
-  localparam int unsigned COUNT_W = $clog2(FRAMES + 1);
+  localparam int unsigned COUNT_W = $clog2(LANES + 1);
 
   typedef logic [LANE_W-1:0] lane_t;
 
@@ -57,7 +57,7 @@ module hg_arrival_cycle
 
   hg_ingress_fifo #(
       .WIDTH($bits(hg_arrival_t)),
-      .DEPTH(FRAMES)
+      .DEPTH(LANES)
   ) u_queue (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
