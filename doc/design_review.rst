@@ -1271,7 +1271,7 @@ and medium for a missed budget or target.
        port counted one ``TRUNCATED`` and 139 to 156 ``RX_DROPPED``, and with
        it none, with every admitted TT frame sent by the entry of its
        admission cycle. ``tt_admission_inside_long_burst`` now passes and has
-       left the known failures.
+       left the known failures. A review of the placement then found R7-35.
    * - R7-33
      - The table walker took the shadow bank for any cycle before ``since``,
        also outside a retire interval, where ``since`` trails the cycle
@@ -1290,3 +1290,75 @@ and medium for a missed budget or target.
        row, then sets before and after the end of a retire interval, with
        each landing cycle's frame sent by the entry of the bank that the
        rules give), both failing before the fix and passing with it.
+   * - R7-34
+     - The restructure of R7-31 did not hold in the whole design. ``make
+       synth`` missed setup by 111.5 ps (total -72,900.2 ps) from
+       ``rdata_out`` of a row of the RC policer's state RAM through the row
+       select and two ripple carry chains of the early and behind compares
+       and the next plus interval sum into ``wdata_in`` of the same RAM, a
+       path that ``hg_policer`` synthesized alone met by 409.1 ps.
+     - medium
+     - The state word is registered as it leaves the RAM, and the frame is
+       judged from registers a cycle later, so every path from the RAM read
+       data ends at that register. The write of the new state reaches the
+       RAM a cycle after it is decided, from registers. Each stage keeps a
+       copy of its frame's state word that follows every write to the
+       stream, the sweep checks the word in flight in place of the RAM
+       output, and its dirty flag still blocks a stale idle write.
+       ``hg_policer`` gains a stage: a frame waits in s2 while its word
+       lands and is judged in s3, so admission takes one more core cycle,
+       with one frame per cycle as before.
+     - ``make synth-unit UNIT=hg_policer``: every path from the RAM read
+       data ends at the new register (worst +1,319.9 ps), the judged word to
+       the write data register +685.3 ps, and no path from the read data to
+       the write port. ``make synth`` on the final sources: see the
+       synthesis reference. ``unit-policer`` (20 cases in both
+       configurations, seeds 1 to 9) and ``unit-policer/rc_stress``, a
+       bench of the RC policer alone that compares every verdict with a
+       model of virtual scheduling under random reads, updates and sweeps,
+       and fails with any one of the hazard covers removed. ``rc_policing``,
+       ``policing_edges``, ``policing_wrap_short_cut``, ``be_rate``,
+       ``be_bucket_rules``, ``admission_limits``, ``forwarding`` and
+       ``tt_accuracy`` pass, and mutants M24 and M25 are killed.
+   * - R7-35
+     - With the placement of R7-32, a review found that the sync unit of an
+       ingress port kept the fields of a sync frame in one of two slots from
+       its parse to its end record, which now waits for the placement, about
+       86 core cycles, and the port held every start word while both slots
+       were taken. Back-to-back 64-byte frames with EtherType 0x88B5 on a
+       link (one every 64 ns) through a chain of time sets then lost frames
+       at the receive FIFO. The review also found two assertions of the sync
+       unit that truncated the fill level before comparing it, and a
+       placement queue and waiting FIFO that no frame could reach.
+     - high
+     - Four sync slots, which leave about 60 core cycles per frame for the
+       lookup and buffer waits at one 64-byte frame every 36.8 core cycles.
+       The assertions compare the full fill level. The placement has one
+       divider lane per lookup request entry and a queue of that depth, and
+       asserts that every conversion that needs a lane finds one, so a frame
+       is placed 66 core cycles after its conversion. Frames shorter than 64
+       bytes are placed at the same rate of three per 78 core cycles, so a
+       long run of them at the smallest gap through a chain of sets can still
+       fill the receive FIFO. The specification says so under Steps, sets
+       and cycle length changes.
+     - Top-level tests ``sync_frames_chain`` (every link sends 64-byte
+       sync-type frames at the smallest gap through two chains of 3,000
+       sets, 2 core cycles apart) and ``sync_frames_chain_mix`` (a random
+       mix of sync-type and BE frames). With two slots, 505 frames were
+       counted as ``TRUNCATED`` or ``RX_DROPPED``, and with four, none.
+       ``runt_chain_probe`` sends runts at the smallest gap through a chain
+       and is a listed known failure.
+   * - R7-36
+     - An egress port checked the transmit observation for validity in the
+       cycle in which it accepted a frame with a launch time, but converted
+       the launch time with the observation of the next cycle. A time set
+       that took effect in that cycle left the observation invalid
+       (assertion ``a_obs_valid`` of ``hg_launch_to_tx``), so a lower-class
+       sync frame accepted just before a set of a chain got its launch count
+       from an invalid observation. ``sync_frames_chain`` showed it on seeds
+       1 to 3.
+     - high
+     - The observation is registered with the launch time in the accept
+       cycle and converted from there.
+     - ``sync_frames_chain`` and ``sync_frames_chain_mix``, which fired the
+       assertion before the fix.
