@@ -258,10 +258,11 @@ targets has two ports, 512 cells, 16 streams, 8 buckets and 16 entries
 | Short core resets | The specification sets no minimum width for a core reset. A probe simulation of one MAC found that, with a core reset shorter than about 25 ns, the `SENT` report of a frame finished during the reset can reach its egress port after the release (101 of 6,000 trials), where the egress port would likely pair it with its next frame, and a frame arriving during such a reset can be counted as `RX_DROPPED`, which the specification excludes. No test resets the core for less than 50 core cycles. |
 | Core reset at the transmit pins | The rule for frames on the wire at a core reset (Clocks, resets and initialization) was found from the RTL and a probe simulation of one MAC. `reset_core` stops predicting during the reset and accepts anything on the pins then, so no top-level test checks the third and seventh transmit edges of that rule. `reset_first_access` checks that frames with at least 256 bytes left end with an error character. |
 | Host frames across a step | A host frame whose first beat is taken before a step and whose start word reaches the ingress port after it gets its arrival in the new timeline, as a receive stamp does, up to 1 ns off, and its sync record is not marked `STEP` although the step took effect after its first beat. |
-| Cycle length changes | The specification gives no cycle in which a `CYCLE_LEN` write takes effect. `STATUS.CYCLE_VALID` falls about two core cycles after the write, so a frame converted in those two cycles is judged on the old length. `tt_admission_after_set` starts its frames at least 20 ns after the write. An arrival before the wrap of synchronized time at 2^64 whose position is worked out after it borrows a full cycle length from cycle 0, which is wrong when the last cycle before the wrap was cut short. |
+| Cycle length changes | The specification gives no cycle in which a `CYCLE_LEN` write takes effect. `STATUS.CYCLE_VALID` falls about two core cycles after the write, so a frame converted in those two cycles is judged on the old length. `tt_admission_after_set` starts its frames at least 20 ns after the write. An arrival before the wrap of synchronized time at 2^64 that is converted on a valid position after the wrap borrows a full cycle length from cycle 0, which is wrong when the last cycle before the wrap was cut short. |
 | Gated read clocks in layout | Clock tree synthesis builds a tree of its own below each read clock gate and does not balance it with the flop tree. In `hg_ingress_port` the gated read clocks of the staging RAM reached the macros about 250 ps before the flop clocks reached the flops, so the short paths from the macros into flops failed hold by 19.4 ps at the slow corner after routing until hold repair was given a margin of 40 ps. The skew in the passing layouts of `hg_mac`, `hg_reconfig` and `hg_queue_manager` was not read out. |
-| Waits for the cycle position | A TT frame converted while the cycle position is invalid holds the end records of its ingress port until the position is valid again, and while a commit is pending or `since` is held every frame converted then holds the lookups. The frames behind wait too, so a chain of time sets, steps or `CYCLE_LEN` writes less than about 80 core cycles apart that lasts about 1.5 us or more under line-rate traffic still fills the receive FIFOs, as `tt_admission_inside_long_burst` shows (17 `TRUNCATED` and 191 `RX_DROPPED` over three rounds; listed in `dv/known_failures.txt`). BE and RC frames on their own never wait (`time_set_burst`, `cycle_len_burst`). The specification sets no bound on these waits. A lookup that waits takes the epoch state of the cycle in which the position becomes known, so a wait that outlasts the retire interval gives a frame from before the boundary the active bank. The placement counts back over at most 2^32 ns of continuous time. |
-| Time sets in quick succession | The specification does not say what a `TIME_SET_HI` write does when it follows another within the 8 core cycles it takes to apply, gives no lower bound for `CYCLE_LEN` while the schedule is stopped, and gives no reference cycle for the end of the retire interval. The burst tests check only the effect of the last set and keep their frames clear of the others. The table walker still compares `since` without `since_held`, so in the core cycles after the position becomes valid again, before `since` trails the new cycle number, it could take the wrong bank for an entry. This was found by reading and is not tested. |
+| Runts through chains of sets | While the cycle position is invalid every frame is placed by a divider lane, and an ingress port takes at most three frames per 78 core cycles then. Frames of 64 bytes and more at the smallest gap come no faster than one per 36.8 core cycles, but a long run of runts at the smallest gap during a chain of time sets, steps or `CYCLE_LEN` writes fills the receive FIFO (specified under Steps, sets and cycle length changes). `runt_chain_probe` shows it (236 `TRUNCATED` and 709 `RX_DROPPED` over one chain of 3,000 sets, every frame counted) and is listed in `dv/known_failures.txt`, also because its model does not yet follow the frames that come after the lost ones. |
+| Lower classes through chains of sets | While the schedule runs, lower classes wait while the cycle position is invalid and through the seek after it (specified), so an unbroken chain of time sets, steps or `CYCLE_LEN` writes keeps RC and BE frames in the buffer for as long as it lasts. In the receive chain tests, whose links receive at the smallest gap and so faster than an egress port sends, BE residence reached 26 us over chains of 10.4 us, far below the buffer thresholds. A chain of tens of microseconds at full load would fill the shares of the ingress ports and refuse frames at buffer admission. No test runs one. |
+| Time sets in quick succession | The specification does not say what a `TIME_SET_HI` write does when it follows another within the 8 core cycles it takes to apply, gives no lower bound for `CYCLE_LEN` while the schedule is stopped, and gives no reference cycle for the end of the retire interval. The burst tests check only the effect of the last set and keep their frames clear of the others. |
 | Silicon build tests | `make test-macros` runs four top-level tests on the silicon build. Tests that load a counter row by hierarchical path (such as `counter_carry`) reach only the flop array and cannot run on it. |
 | `INCREMENT_NS` strobes | A write of `INCREMENT_NS` applies the increment whatever its strobes, which the register map does not state. |
 | Two-core CI time | `bash .ci/run` was not timed on two cores on these sources. Its 163.7 CPU minutes were measured beside a layout, with more jobs than cores, which inflates CPU time. If that time held on two cores, a run there would take at least 82 minutes, inside the two-hour limit. The last two-core run, on older sources, took 53:25 at 105.8 CPU minutes. |
