@@ -20,6 +20,7 @@ propagated clocks. `check_layout.py` reads the layout reports.
 | `CORNER`, `CORNERS` | `WC`, `WC BC` | synthesis at the slow corner, timing at both |
 | `CORE_UTILIZATION`, `PLACE_DENSITY`, `MACRO_PLACE_HALO`, `CORE_ASPECT_RATIO`, `CORE_MARGIN` | 40, 0.55, `2 2`, 1, 2 | every unit without its own |
 | the first three in `hg_mac`, `hg_ingress_port`, `hg_policer` | 20, 0.45, `8 4` | the macro pins lie on one edge, so each macro keeps 8 um free for the router to fan them out |
+| `MACRO_PLACE_HALO` in `hg_egress_lane` | `8 4` | at the general settings detailed routing ended with one end-of-line spacing violation on M4 between two read data pins of its entry table, and at the lower utilization of the three units above its detailed routing outgrew the machine's 23 GB |
 | `CORE_UTILIZATION` in `hg_mgmt` | 30 | its 5,745 pins need about 550 um of die edge at the pin placer's spacing |
 | `DETAIL_PLACEMENT_ARGS` in `hg_classifier` | `-max_displacement {2000 400}` | cells that global placement leaves inside the field of 232 register files are further from a free row than the default move limit |
 | `HOLD_SLACK_MARGIN` in `hg_mac` | 20 ps | its XGMII and gray count outputs come straight from flops, and routing takes back the few ps that hold repair leaves |
@@ -177,7 +178,7 @@ between two units is checked only by `make synth`. The hold figure of
 | `hg_sync` | production | earlier | 38,561 | 5,058 | 39,276, 0 | 0 | +53.5 | +27.3 | pass |
 | `hg_policer` | production | earlier | 60,709 before routing | 15,195 | | | -110.5 after global routing | +28.8 after global routing | fails after two attempts: global routing overflowed at the general settings, and detailed routing did not fit in the machine's 23 GB at those of `hg_mac` |
 | `hg_classifier` | production | earlier | 79,968 before clock tree synthesis | | | | -540.3 after placement | | fails after two attempts: detailed placement, and with `DETAIL_PLACEMENT_ARGS` the clock tree's legalization, left cells unplaced among its 232 register files |
-| `hg_egress_lane` | production, port 0 | earlier | 51,219 | 11,481 | 50,560, 0 | 0 | +17.8 | +17.8 | pass |
+| `hg_egress_lane` | production, port 0 | current | 56,042 | 11,750 | 51,337, 0 | 0 | +7.1 | +17.3 | pass, fourth run: the first ended with one router DRC violation at the general settings, the second, at the settings of `hg_mac`, outgrew the machine's memory in detailed routing, and the third was stopped when the egress port changed (detailed routing peaks at 19.0 GB on 6 threads) |
 | `hg_buffer_manager` | `CELLS` 512 | earlier | 109,618 after clock tree synthesis | | | | -252.3 after clock tree synthesis | +0.1 after clock tree synthesis | one attempt, not finished: stopped in global routing. The failing path, from `share_i` through the share lookup, has since been registered |
 | `hg_queue_manager` | `CELLS` 512, `STREAMS` 64, `QUEUE_PORTS` 2, `SLOT_PORTS` 2 | current | 59,065 | 10,281 | 57,537, 0 | 0 | +208.7 | +19.0 | pass, second attempt: the first ended global routing with one overflowed edge |
 | `hg_mgmt` | `STREAMS` 64 | earlier | 78,564 before routing | 12,301 | 76,790, not routed | | +113.7 after global routing | -2.4 after global routing | fails after two attempts: detailed routing did not fit in the machine's 23 GB |
