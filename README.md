@@ -166,8 +166,10 @@ corner. Targets are the requirements'.
 | Best-effort loss at full load for at least 1 ms per permutation, random 64 to 1,518-byte and 64 and 9,216-byte frames | none lost | 0 of 86,087 and 0 of 12,951 frames lost, peak occupancy 265 and 2,209 cells (`FREE_CELLS_MIN`) | `make test-long` |
 | 64-byte frames on all eight ports | line rate | 14.869 to 14.879 Mframes/s per port, none lost | `make test-line_rate_64` |
 | 69-byte frames on all eight ports | line rate | 14.032 to 14.046 Mframes/s per port, none lost | `make test-line_rate_69` |
-| BE frames of 60 to 300 bytes on every port through bursts of 300, 37 and 47 `TIME_SET_HI` or `CYCLE_LEN` writes 2 to 44 core cycles apart | every frame received and forwarded | 0 of 1,662 and 0 of 1,634 frames lost, no receive error counted | `make test-time_set_burst`, `make test-cycle_len_burst` |
-| TT frames from the links through 12 rounds of `TIME_SET_HI` bursts under line-rate BE traffic, schedule running | admitted in their window by the cycle position in the new time, and sent by the entry of their admission cycle | 314 of 314 admitted frames sent on time, 359 counted `TT_WINDOW`, 0 receive errors | `make test-tt_admission_set_burst` |
+| BE frames of 60 to 300 bytes on every port through bursts of 300, 37 and 47 `TIME_SET_HI` or `CYCLE_LEN` writes 2 to 44 core cycles apart | every frame received and forwarded | 0 of 1,615 and 0 of 1,619 frames lost, no receive error counted | `make test-time_set_burst`, `make test-cycle_len_burst` |
+| TT frames from the links through 12 rounds of `TIME_SET_HI` bursts under line-rate BE traffic, schedule running | admitted in their window by the cycle position in the new time, and sent by the entry of their admission cycle | 327 of 327 admitted frames sent on time, 360 counted `TT_WINDOW`, 0 receive errors | `make test-tt_admission_set_burst` |
+| 64 to 68-byte BE frames at the smallest gap on every link, with TT frames among them, through chains of `TIME_SET_HI` writes 2 core cycles apart (longest 22.7 us), across a commit and its retire interval | every frame received and forwarded, TT frames admitted and sent as the rules give them | 17,969 BE frames offered, 0 receive errors, 0 unexpected; 160 of 160 TT frames admitted inside a chain sent by the entries of their admission cycle | `make test-recv_chain_min_gap` |
+| 64-byte sync-type frames at the smallest gap on every link through two chains of 3,000 `TIME_SET_HI` writes 2 core cycles apart | every frame received | 8,880 frames offered, 0 receive errors | `make test-sync_frames_chain` |
 | Ingress timestamp error, links drifting by ppm | within 5.2 ns | +0.79 to +3.08 ns | `make test-timestamps` |
 | Residence time added to forwarded sync frames under load, time set while queued | within 6.4 ns | worst 2.78 ns | `make test-sync_residence` |
 | Arrival time of host frames offered back to back, in the correction field of forwarded sync frames and in `ARRIVAL_LO/HI` | within 1 ns of the first beat's handshake edge | worst -0.96 ns over 156 sync frames, -0.91 ns over 32 reads | `make test-host_arrival_stamps` |
