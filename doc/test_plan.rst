@@ -1466,6 +1466,22 @@ Unit testbenches and proofs
      - Every drop reason in order, RC streams on several ports in the same
        and consecutive cycles, a stream silent for 3 s, time steps between
        frames, BE buckets with no refill while their bank is not active.
+   * - ``dv/unit/policer`` (``rc_stress``, ``rc_pair``)
+     - The RC policer alone at four and at two streams. Frames are read,
+       handed over and updated at random under the handshake of the admission
+       pipeline, and ``conform_o`` is compared in every cycle with a model of
+       virtual scheduling. A stream may become idle at any time after its
+       ``next`` has passed, so the model keeps every state the stream can be in
+       and drops those that give another verdict. In the paced phase time
+       advances by up to 70 us a cycle and by 262 us in one cycle of eight. In
+       the stale phase it advances by up to 2 ms a cycle, so streams go stale
+       and are swept while their frames are in flight. A stream must be idle
+       2^29 ns after its ``next``. Each phase runs 400,000 cycles. The run
+       fails unless each of these occurs at least 20 times: a read of a stream
+       whose write is decided in the same cycle, a read of one whose write is
+       in flight, a handover in the cycle of an update of the same stream, a
+       sweep read of a word whose write is in flight, and a sweep write
+       withheld after an update.
    * - ``dv/unit/dispatch``
      - One port's dispatcher with its slot pipeline and the scrubber, against
        a model of the tables, the slots, the queues and the wire, at 16 and
