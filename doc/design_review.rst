@@ -1313,10 +1313,14 @@ and medium for a missed budget or target.
        the write data register +685.3 ps, and no path from the read data to
        the write port. ``make synth`` on the final sources: see the
        synthesis reference. ``unit-policer`` (20 cases in both
-       configurations, seeds 1 to 9) and ``unit-policer/rc_stress``, a
-       bench of the RC policer alone that compares every verdict with a
-       model of virtual scheduling under random reads, updates and sweeps,
-       and fails with any one of the hazard covers removed. ``rc_policing``,
+       configurations, seeds 1 to 9), and ``rc_stress`` and ``rc_pair`` of
+       ``unit-policer``, a bench of the RC policer alone at 4 and 2 streams
+       that checks every verdict against the states of a stream that the RC
+       rule allows, under random reads, updates and sweeps. Each of five
+       hazard covers removed in a copy (the write in flight, the override of
+       the RAM word, the write decided in the read cycle, its handover and
+       the sweep bypass) and the dirty check at the sweep write make both
+       configurations fail. ``rc_policing``,
        ``policing_edges``, ``policing_wrap_short_cut``, ``be_rate``,
        ``be_bucket_rules``, ``admission_limits``, ``forwarding`` and
        ``tt_accuracy`` pass, and mutants M24 and M25 are killed.
