@@ -120,22 +120,21 @@ fill.
 
 | `make synth` | Cells | Register files | Clock gates | Area (um2) | Setup (ps) | Hold (ps) |
 |---|---|---|---|---|---|---|
-| `hg_top` | 1,298,985 | 2,573 | 1,436 | 854,354 | -111.5 | -25.5 |
+| `hg_top` | 1,318,879 | 2,571 | 1,435 | 857,183 | -94.0 | -25.5 |
 
-The whole design was synthesized on the final sources in 1 h 40 min on a
-loaded machine, with a peak of 9.3 GB in pre-placement buffering. It misses
-setup at the slow corner by 111.5 ps (total -72,900.2 ps), on the
-read-modify-write of the RC policer's state RAM, from the read data of one
-register file row through the row select, two ripple carry chains of `MAJ`
-cells in the policer's compare and sum, and the write data select into the
-RAM. On the sources with the clock-gated read ports alone, before the RC
-policer was restructured and before the ingress repair, the same path missed
-by 23.9 ps (1,227,995 cells, 844,308 um2), and it missed by 11.7 ps before the
-wrappers kept a held copy of the read word. `hg_policer` synthesized alone
-maps the restructured path 143.4 ps faster, so the port budgets of the unit
-alone do not show how the whole design maps it. Hold fails at the fast corner
-by 25.5 ps (total -14,703.8 ps), the figure of the flops that drive output
-ports directly in `hg_mac` synthesized alone, with ideal clocks.
+The whole design was synthesized on the final sources in 1 h 16 min, with a
+peak of 9.4 GB in pre-placement buffering. No path from the RC policer's
+state RAM fails any more, since its read data ends at a register. Setup at
+the slow corner misses by 94.0 ps (total -69,045.7 ps) on a path that did not
+fail before: from `decode_queue_q[0]` of egress queue port 2 through a chain
+of 16 buffer pairs (about 950 ps) that pre-placement buffering builds for the
+fanout of that register, then the queue select into the write data of the
+link RAM of queue port 8. Before the RC policer gained its stage, the whole
+design missed by 111.5 ps on the policer's read-modify-write, with the
+clock-gated read ports alone by 23.9 ps, and before the wrappers kept a held
+copy of the read word by 11.7 ps. Hold fails at the fast corner by 25.5 ps
+(total -14,703.8 ps), the figure of the flops that drive output ports
+directly in `hg_mac` synthesized alone, with ideal clocks.
 
 | `make synth-unit UNIT=` | Sources | Cells | Register files | Area (um2) | Setup (ps) | Hold (ps) |
 |---|---|---|---|---|---|---|
@@ -145,23 +144,21 @@ ports directly in `hg_mac` synthesized alone, with ideal clocks.
 | `hg_ingress_port` | earlier | 30,581 | 15 | 5,954 | +287.2 | +2.2 |
 | `hg_queue_port` | earlier | 30,086 | 64 | 21,526 | +391.7 | +2.2 |
 | `hg_sync` | earlier | 34,357 | 0 | 4,729 | +42.8 | +21.1 |
-| `hg_policer` | earlier | 35,733 | 32 | 13,632 | +68.0 | +21.1 |
+| `hg_policer` | current | 36,957 | 32 | 13,835 | +205.1 | +21.1 |
 | `hg_classifier` | earlier | 37,764 | 232 | 68,903 | +639.1 | +19.0 |
 | `hg_egress_lane` | earlier | 43,567 | 16 | 10,922 | +147.1 | +2.2 |
 | `hg_mgmt` | earlier | 66,318 | 104 | 37,539 | +451.4 | +11.3 |
 | `hg_buffer_manager` | earlier | 99,955 | 836 | 242,907 | +142.0 | +1.9 |
 | `hg_queue_manager` | earlier | 322,487 | 1,088 | 341,401 | +234.7 | +2.2 |
 
-Every unit was synthesized alone on sources before the clock-gated read
-ports of the RAM wrappers (R7-30 of the design review), the units with
-register files with the held copy of the read word that those ports replace,
-and none was synthesized alone again on the sources of this release.
-`hg_time_base` and `hg_sync` have no file changed since. On the final RC
-policer and the clock-gated wrappers, but before the ingress repair R7-29,
-which widens its end record by one bit, `hg_policer` synthesized alone gave
-35,630 cells and 13,628 um2, +354.6 ps on the read-modify-write of its state
-RAM and +36.5 ps of setup at the slow corner on the port path from
-`eof_valid_i` to `eof_ready_o`, which only the unit's port budgets constrain.
+Every unit but `hg_policer` was synthesized alone on sources before the
+clock-gated read ports of the RAM wrappers (R7-30 of the design review), the
+units with register files with the held copy of the read word that those
+ports replace. `hg_time_base` and `hg_sync` have no file changed since.
+`hg_policer` was synthesized on the final sources. Every path from its state
+RAM's read data ends at the register of the new policer stage (least slack
++1,319.9 ps), and its worst path is the port path from `eof_valid_i` to
+`eof_ready_o`, which only the unit's port budgets constrain.
 Each unit is timed with the port budgets of the constraints, so a path
 between two units is checked only by `make synth`. The hold figure of
 `hg_mac` is at flops that drive its output ports directly. `hg_scrubber` and
