@@ -199,8 +199,8 @@ synthesized alone at production size met setup at the slow corner after
 pre-placement buffering, on sources before the clock-gated RAM read ports,
 with the least slack in `hg_sync` (+42.8 ps), and hold failed only at flops
 of `hg_mac` that drive its output ports directly (-25.5 ps, with ideal
-clocks). The whole design on the final sources fails setup by 111.5 ps (see
-Sign-off).
+clocks). `hg_policer` was synthesized again on the final sources (+205.1 ps).
+The whole design on the final sources fails setup by 94.0 ps (see Sign-off).
 
 ## Sign-off
 
@@ -212,16 +212,16 @@ laid out again after its RAM wrappers changed.
 
 | Step | Result | Make target |
 |---|---|---|
-| Whole design synthesized and timed at full size | fails on the final sources: 1,298,985 cells, 2,573 register files and 1,436 clock gates, 854,354 um2, setup -111.5 ps at the slow corner (total -72,900.2 ps) on the read-modify-write of the RC policer's state RAM, from the read data of one register file row through the row select and two carry chains of the policer arithmetic into the write data of the RAM; hold -25.5 ps at the fast corner with ideal clocks. With the clock-gated read ports alone, before the RC policer and ingress changes, the same path failed by 23.9 ps (total -2,546.8 ps), the best figure after the held read copy of R7-25, which failed by 192.1 ps | `make synth` |
-| Units synthesized alone at full size | all twelve met setup at the slow corner, the least slack +42.8 ps (`hg_sync`); hold failed only at the output port flops of `hg_mac` (-25.5 ps). Every unit was synthesized on sources before the clock-gated read ports (table in `syn/README.md`) | `make synth-unit UNIT=...` |
+| Whole design synthesized and timed at full size | fails on the final sources: 1,318,879 cells, 2,571 register files and 1,435 clock gates, 857,183 um2, setup -94.0 ps at the slow corner (total -69,045.7 ps), from a decode register of egress queue port 2 through a chain of 16 buffer pairs that pre-placement buffering builds for its fanout into the write data of the link RAM of queue port 8; hold -25.5 ps at the fast corner with ideal clocks. No path from the RC policer's state RAM fails. Before the RC policer gained its stage the same target failed by 111.5 ps on the policer's read-modify-write, and its best figure is -11.7 ps, before the RAM wrappers kept a held read copy | `make synth` |
+| Units synthesized alone at full size | all twelve met setup at the slow corner, the least slack +42.8 ps (`hg_sync`); hold failed only at the output port flops of `hg_mac` (-25.5 ps). `hg_policer` was synthesized on the final sources, every other unit on sources before the clock-gated read ports (table in `syn/README.md`) | `make synth-unit UNIT=...` |
 | Layout on the final sources | `hg_scrubber`, `hg_mac`, `hg_reconfig`, `hg_ingress_port` (port 0) and `hg_queue_manager` (512 cells, 64 streams, two ports) pass: every net routed, 0 router DRC violations, no negative setup or hold slack at either corner | `make pnr-unit UNIT=...` |
 | Layout on older sources, still valid | `hg_host_port`, `hg_time_base` and `hg_sync` passed, and neither their files nor the package types they read have changed since | `make pnr-unit UNIT=...` |
 | Layout of `hg_egress_lane` | passed on older sources (1,024 dispatch entries) and was not laid out again after its RAM wrappers and epoch input changed | `make pnr-unit UNIT=hg_egress_lane` |
 | Layout of `hg_policer`, `hg_classifier` and `hg_mgmt` (64 streams) | failed after two attempts each on older sources: the detailed routing of `hg_policer` and `hg_mgmt` did not fit in the machine's 23 GB, and the placement of `hg_classifier` left cells unplaced among its 232 register files | `make pnr-unit UNIT=...` |
 | Layout of `hg_buffer_manager` at 512 cells | one attempt on older sources, stopped in global routing; its failing path after clock tree synthesis has since been registered | `make pnr-unit UNIT=hg_buffer_manager` |
-| Reduced netlist started from X in Icarus leaves reset with every control output known | passes on the netlist of the final sources (600,650 cells), with the library's clock gate model and register file models that drive X after every read clock edge without a read: `READY` at core cycle 542, every control output known to core cycle 646 | `make gl-reset` |
-| Reduced netlist passes the gate-level forwarding test | passes, 5 of 5 frames in 1,660 core cycles, on the same netlist | `make gl-forwarding` |
-| The same two tests on the RTL at the reduced sizes | both pass, `READY` at core cycle 542, 5 of 5 frames in 1,660 core cycles | `make gl-rtl` |
+| Reduced netlist started from X in Icarus leaves reset with every control output known | passes on the netlist of the final sources (609,870 cells), with the library's clock gate model and register file models that drive X after every read clock edge without a read: `READY` at core cycle 542, every control output known to core cycle 646 | `make gl-reset` |
+| Reduced netlist passes the gate-level forwarding test | passes, 5 of 5 frames in 1,664 core cycles, on the same netlist | `make gl-forwarding` |
+| The same two tests on the RTL at the reduced sizes | both pass, `READY` at core cycle 542, 5 of 5 frames in 1,664 core cycles | `make gl-rtl` |
 
 `make pnr` lays out every unit of `hg_top` but the reset synchronizers and
 the transmit cycle counter, one at a time from the one `config.mk` and SDC,

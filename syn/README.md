@@ -192,11 +192,11 @@ positive in every routed unit.
 
 | Target | Runs | Result |
 |---|---|---|
-| `make gl-synth` | synthesis of `hg_top` at `GL_SIZES` (two MAC ports, 512 cells, 16 streams, 8 buckets, 16 dispatch entries) into `build/syn/gl/` | 600,650 cells, 110,932 um2, on the final sources, 24 min on a loaded machine, peak memory 3.0 GB |
+| `make gl-synth` | synthesis of `hg_top` at `GL_SIZES` (two MAC ports, 512 cells, 16 streams, 8 buckets, 16 dispatch entries) into `build/syn/gl/` | 609,870 cells, 112,223 um2, on the final sources, 18 min on a loaded machine, peak memory 2.8 GB |
 | `make gl-timing` | timing of that netlist as in `make synth` | not run |
 | `make gl-reset` | reset release, `STATUS` polled until `READY`, `ID` read, 100 more core cycles | passes on the netlist of the final sources, with the library's clock gate model and register file models that drive X after every read clock edge without a read, `READY` at core cycle 542, every control output known to core cycle 646 |
-| `make gl-forwarding` | two streams written, five frames sent between the two ports and one to an unknown address, every transmitted frame compared with bytes and an FCS computed in the testbench | passes, 5 of 5 frames in 1,660 core cycles, on the same netlist |
-| `make gl-rtl` | both tests on the RTL in Verilator | both pass, `READY` at core cycle 542, 5 of 5 frames in 1,660 core cycles |
+| `make gl-forwarding` | two streams written, five frames sent between the two ports and one to an unknown address, every transmitted frame compared with bytes and an FCS computed in the testbench | passes, 5 of 5 frames in 1,664 core cycles, on the same netlist |
+| `make gl-rtl` | both tests on the RTL in Verilator | both pass, `READY` at core cycle 542, 5 of 5 frames in 1,664 core cycles |
 
 The gate-level tests run the netlist in Icarus Verilog under `dv/gl/hg_gl_tb.sv`,
 without delays and from X in every flop and macro line, and never start a
