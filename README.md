@@ -127,26 +127,25 @@ same for the whole run.
 
 | Target | What it does | Wall time in `make ci` | CPU time |
 |---|---|---|---|
-| `make lint` | Verilator `-Wall` and slang on `hg_top`, in the flop build and in the silicon build (`HG_RAM_MACROS`, with the register file models) | 1:36 | 0:51 |
-| `make elab` | Yosys reads the design and rejects latches, loops and bad nets, in the flop build and in the silicon build (the register files as black boxes) | 2:01 | 1:39 |
+| `make lint` | Verilator `-Wall` and slang on `hg_top`, in the flop build and in the silicon build (`HG_RAM_MACROS`, with the register file models) | 0:34 | 0:34 |
+| `make elab` | Yosys reads the design and rejects latches, loops and bad nets, in the flop build and in the silicon build (the register files as black boxes) | 1:06 | 1:18 |
 | `make test` | Unit testbenches, every top-level test and the macro tests | in `make ci` taken from the coverage run and `make test-macros` | |
-| `make test-macros` | Four top-level tests on the silicon build (`HG_RAM_MACROS` with the register file models), in `build/test_macros` | 10:42 | 11:15 |
-| `make coverage` | Line and branch coverage of `rtl/` over every test, and the test plan's cover points; in `make ci` also the test verdicts | 33:33 | 112:03 |
-| `make formal` | SymbiYosys proofs, 17 tasks | 0:01 to 5:08 per task | 17:21 in all |
-| `make mutants` | Planted one-line faults, each run against its test | 20:20 | 20:31 |
+| `make test-macros` | Four top-level tests on the silicon build (`HG_RAM_MACROS` with the register file models), in `build/test_macros` | 8:24 | 8:57 |
+| `make coverage` | Line and branch coverage of `rtl/` over every test, and the test plan's cover points; in `make ci` also the test verdicts | 36:08 | 103:08 |
+| `make formal` | SymbiYosys proofs, 17 tasks | 0:01 to 3:34 per task | 11:15 in all |
+| `make mutants` | Planted one-line faults, each run against its test | 14:19 | 16:19 |
 | `make test-long` | The long throughput runs, outside CI | | about 17 and 8 minutes |
 | `make synth`, `make synth-unit UNIT=<unit>`, `make pnr`, `make gl-synth`, `make gl` (`make gl-reset` and `make gl-forwarding`), `make gl-rtl` | Synthesis and timing, layout and gate-level tests (see `syn/README.md`) | outside CI | |
 
-The times are from `bash .ci/run` with an empty `HOME` and `CI_JOBS=6` on
-the final sources, on an 8-core machine that also ran a layout, so more jobs
-ran than there were cores. `bash .ci/run` took 33:37 of wall time, and
-`make ci` took 33:34 and 163.7 CPU minutes (user and system). It ran 89
-top-level tests, one of them a listed known failure
-(`tt_admission_inside_long_burst`), 15 unit testbench configurations and
-the four macro tests. On two cores (`taskset -c 0,1`, `CI_JOBS=2`) with the
-Debian packages already installed, `bash .ci/run` took 53:25 of wall time on
-older sources, when `make ci` took 105.8 CPU minutes. It was not run on two
-cores again (see Known issues).
+The times are from `bash .ci/run` with an empty `HOME` and `CI_JOBS=4` on
+the final sources, on an 8-core machine that also ran the whole-design
+synthesis and the gate-level targets. `bash .ci/run` took 36:11 of wall time,
+and `make ci` took 36:08 and 141.5 CPU minutes (user and system). It ran 102
+top-level tests, one of them a listed known failure (`runt_chain_probe`),
+17 unit testbench configurations and the four macro tests. On two cores
+(`taskset -c 0,1`, `CI_JOBS=2`) with the Debian packages already installed,
+`bash .ci/run` took 53:25 of wall time on older sources, when `make ci` took
+105.8 CPU minutes. It was not run on two cores again (see Known issues).
 
 ## Measured results
 
@@ -175,11 +174,11 @@ corner. Targets are the requirements'.
 | Arrival time of host frames offered back to back, in the correction field of forwarded sync frames and in `ARRIVAL_LO/HI` | within 1 ns of the first beat's handshake edge | worst -0.96 ns over 156 sync frames, -0.91 ns over 32 reads | `make test-host_arrival_stamps` |
 | Core clock, post-synthesis, per unit | 575 MHz | all twelve units synthesized alone meet setup at the slow corner, least slack +42.8 ps (`hg_sync`), on sources before the clock-gated RAM read ports; table in `syn/README.md` | `make synth-unit UNIT=...` |
 | Planted one-line faults caught | 30, at most two waived | 43 rows: 39 killed, 2 proved equivalent (M07 by eqy, M05 at its outputs by a miter), 2 waived | `make mutants` |
-| RTL lines and branches run by all tests, and the test plan's cover points | 90% of lines and of branches, every cover point | 99.3% of lines, 98.0% of branches, 45 of 45 cover points | `make coverage` |
+| RTL lines and branches run by all tests, and the test plan's cover points | 90% of lines and of branches, every cover point | 99.5% of lines, 98.1% of branches, 45 of 45 cover points | `make coverage` |
 
 Proofs from `make formal` (SymbiYosys), each at the reduced size given in
 its `.sby` file, one make target per task (`make formal-<task>`). Every task
-passed in the last `make ci`. The longest took 5:08 of wall time (`formal-overlap-invariants`):
+passed in the last `make ci`. The longest took 3:34 of wall time (`formal-overlap-invariants`):
 
 | Property | Result |
 |---|---|
@@ -205,7 +204,7 @@ The whole design on the final sources fails setup by 94.0 ps (see Sign-off).
 ## Sign-off
 
 The design is not signed off for release 1.0. The whole design fails setup
-at the slow corner by 111.5 ps on the final sources, the layouts of
+at the slow corner by 94.0 ps on the final sources, the layouts of
 `hg_policer`, `hg_classifier` and `hg_mgmt` failed after two attempts each,
 `hg_buffer_manager` has had one layout attempt, and `hg_egress_lane` was not
 laid out again after its RAM wrappers changed.
@@ -233,7 +232,7 @@ targets has two ports, 512 cells, 16 streams, 8 buckets and 16 entries
 
 | Item | Reason |
 |---|---|
-| `make synth` on the whole design | Not closed after six attempts. On the final sources it synthesizes the whole design to 1,298,985 cells, 2,573 register files and 1,436 clock gates (854,354 um2) in 1 h 40 min and fails setup at the slow corner by 111.5 ps (total -72,900.2 ps), on the read-modify-write of the RC policer's state RAM: 218 ps of macro read, four levels of row select and two ripple carry chains that synthesis builds from `MAJ` cells for the policer's compare and sum. With the clock-gated RAM read ports alone, before the RC policer was restructured (R7-31) and the ingress repair (R7-29), the same path failed by 23.9 ps, and the whole design before the held read copy by 11.7 ps. The restructured policer gains 143.4 ps on this path in `hg_policer` synthesized alone and loses 87.6 ps in the whole design, where synthesis maps it differently, so the path has no fix yet. Hold fails by 25.5 ps at the fast corner, with ideal clocks, the figure of the flops of `hg_mac` that drive output ports directly. |
+| `make synth` on the whole design | Not closed after seven attempts, the last one on the final sources: setup -94.0 ps at the slow corner (total -69,045.7 ps) for 1,318,879 cells, 2,571 register files and 1,435 clock gates (857,183 um2) in 1 h 16 min. The RC policer's read-modify-write, which failed by 111.5 ps before, no longer fails, because its state word is registered as it leaves the RAM (R7-34). The failing path now runs from `decode_queue_q[0]` of egress queue port 2 through a chain of 16 buffer pairs (about 950 ps) that pre-placement buffering builds for the fanout of that register, and through the queue select into the write data of the link RAM of queue port 8. The queue manager is unchanged, and earlier runs reported only their worst path, which lay elsewhere. The best figure of this target stays -11.7 ps, on sources before the RAM wrappers kept a held read copy. A change to the queue port would also need a new layout of `hg_queue_manager`, which did not fit beside the other layouts of this release. Hold fails by 25.5 ps at the fast corner, with ideal clocks, the figure of the flops of `hg_mac` that drive output ports directly. |
 | `make pnr` | Not passed. On the final sources `hg_scrubber`, `hg_mac`, `hg_reconfig`, `hg_ingress_port` and `hg_queue_manager` (at its reduced size) pass, `hg_mac`, `hg_reconfig` and `hg_queue_manager` laid out on sources that differ from the final ones only in package fields they do not read, in files of units they do not contain and, for `hg_queue_manager`, in the global routing setting that its second attempt added. `hg_ingress_port` passes on the final sources in its fourth run: two were stopped in detailed routing for lack of memory beside the whole-design synthesis, and the third failed hold at the slow corner by 19.4 ps before hold repair got a margin (see Gated read clocks in layout). `hg_host_port`, `hg_time_base` and `hg_sync` passed on older sources, and neither their files nor any package type they read has changed since. `hg_egress_lane`, whose RAM wrappers and epoch input changed, was not laid out again, because its detailed routing (18.9 GB) needs the machine to itself and the time was not found beside the whole-design synthesis and CI. `hg_policer`, `hg_classifier` and `hg_mgmt` (at its reduced size) failed after two attempts each on older sources (rows in the layout table of `syn/README.md`): the detailed routing of `hg_policer` and `hg_mgmt` grew past the machine's 23 GB in its first pass, and the placement of `hg_classifier` left cells unplaced among its 232 register files. The layout of `hg_buffer_manager` at its reduced size has had one attempt, on older sources, stopped in global routing, which failed setup by 252.3 ps after clock tree synthesis at the share lookup of buffer admission, since registered. None of these four was attempted again. A detailed routing holds 6 to 21 GB on this machine, so only one runs at a time. |
 | Gate-level tests | The top-level testbench of `dv/tb` needs eight ports and is not run on a netlist. The reduced netlist runs only `make gl-reset` and `make gl-forwarding`, without delays. |
 | Hold at output ports | -25.5 ps (total -2,220.9 ps) in `hg_mac` at `rx_count_gray_o`, `xgmii_txd_o` and `xgmii_txc_o`, on flops that drive an output port directly, after synthesis with ideal clocks. The output delays count from the clock's arrival at a flop of the unit, so in layout these ports need about 64 ps of path after their flop, which hold repair adds (+7.3 ps in the layout of `hg_mac`). |
