@@ -172,7 +172,7 @@ corner. Targets are the requirements'.
 | Ingress timestamp error, links drifting by ppm | within 5.2 ns | +0.79 to +3.08 ns | `make test-timestamps` |
 | Residence time added to forwarded sync frames under load, time set while queued | within 6.4 ns | worst 2.78 ns | `make test-sync_residence` |
 | Arrival time of host frames offered back to back, in the correction field of forwarded sync frames and in `ARRIVAL_LO/HI` | within 1 ns of the first beat's handshake edge | worst -0.96 ns over 156 sync frames, -0.91 ns over 32 reads | `make test-host_arrival_stamps` |
-| Core clock, post-synthesis, per unit | 575 MHz | all twelve units synthesized alone meet setup at the slow corner, least slack +42.8 ps (`hg_sync`), on sources before the clock-gated RAM read ports; table in `syn/README.md` | `make synth-unit UNIT=...` |
+| Core clock, post-synthesis, per unit | 575 MHz | all twelve units synthesized alone meet setup at the slow corner, least slack +42.8 ps (`hg_sync`), `hg_policer` on the final sources and the others on sources before the clock-gated RAM read ports; table in `syn/README.md` | `make synth-unit UNIT=...` |
 | Planted one-line faults caught | 30, at most two waived | 43 rows: 39 killed, 2 proved equivalent (M07 by eqy, M05 at its outputs by a miter), 2 waived | `make mutants` |
 | RTL lines and branches run by all tests, and the test plan's cover points | 90% of lines and of branches, every cover point | 99.5% of lines, 98.1% of branches, 45 of 45 cover points | `make coverage` |
 
