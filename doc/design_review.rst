@@ -1311,8 +1311,9 @@ and medium for a missed budget or target.
      - ``make synth-unit UNIT=hg_policer``: every path from the RAM read
        data ends at the new register (worst +1,319.9 ps), the judged word to
        the write data register +685.3 ps, and no path from the read data to
-       the write port. ``make synth`` on the final sources: see the
-       synthesis reference. ``unit-policer`` (20 cases in both
+       the write port. ``make synth`` on the final sources: no path from
+       the state RAM fails, and the whole design misses setup by 94.0 ps on
+       a path of the queue manager, listed as a known issue. ``unit-policer`` (20 cases in both
        configurations, seeds 1 to 9), and ``rc_stress`` and ``rc_pair`` of
        ``unit-policer``, a bench of the RC policer alone at 4 and 2 streams
        that checks every verdict against the states of a stream that the RC
