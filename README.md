@@ -206,17 +206,15 @@ The whole design on the final sources fails setup by 94.0 ps (see Sign-off).
 The design is not signed off for release 1.0. The whole design fails setup
 at the slow corner by 94.0 ps on the final sources, the layouts of
 `hg_policer`, `hg_classifier` and `hg_mgmt` failed after two attempts each,
-`hg_buffer_manager` has had one layout attempt, and `hg_egress_lane` was not
-laid out again after its RAM wrappers changed.
+and `hg_buffer_manager` has had one layout attempt.
 
 | Step | Result | Make target |
 |---|---|---|
 | Whole design synthesized and timed at full size | fails on the final sources: 1,318,879 cells, 2,571 register files and 1,435 clock gates, 857,183 um2, setup -94.0 ps at the slow corner (total -69,045.7 ps), from a decode register of egress queue port 2 through a chain of 16 buffer pairs that pre-placement buffering builds for its fanout into the write data of the link RAM of queue port 8; hold -25.5 ps at the fast corner with ideal clocks. No path from the RC policer's state RAM fails. Before the RC policer gained its stage the same target failed by 111.5 ps on the policer's read-modify-write, and its best figure is -11.7 ps, before the RAM wrappers kept a held read copy | `make synth` |
 | Units synthesized alone at full size | all twelve met setup at the slow corner, the least slack +42.8 ps (`hg_sync`); hold failed only at the output port flops of `hg_mac` (-25.5 ps). `hg_policer` was synthesized on the final sources, every other unit on sources before the clock-gated read ports (table in `syn/README.md`) | `make synth-unit UNIT=...` |
-| Layout on the final sources | `hg_scrubber`, `hg_mac`, `hg_reconfig`, `hg_ingress_port` (port 0) and `hg_queue_manager` (512 cells, 64 streams, two ports) pass: every net routed, 0 router DRC violations, no negative setup or hold slack at either corner | `make pnr-unit UNIT=...` |
+| Layout on the final sources | `hg_scrubber`, `hg_mac`, `hg_reconfig`, `hg_ingress_port` (port 0), `hg_egress_lane` (port 0, 1,024 dispatch entries) and `hg_queue_manager` (512 cells, 64 streams, two ports) pass: every net routed, 0 router DRC violations, no negative setup or hold slack at either corner | `make pnr-unit UNIT=...` |
 | Layout on older sources, still valid | `hg_host_port`, `hg_time_base` and `hg_sync` passed, and neither their files nor the package types they read have changed since | `make pnr-unit UNIT=...` |
-| Layout of `hg_egress_lane` | passed on older sources (1,024 dispatch entries) and was not laid out again after its RAM wrappers and epoch input changed | `make pnr-unit UNIT=hg_egress_lane` |
-| Layout of `hg_policer`, `hg_classifier` and `hg_mgmt` (64 streams) | failed after two attempts each on older sources: the detailed routing of `hg_policer` and `hg_mgmt` did not fit in the machine's 23 GB, and the placement of `hg_classifier` left cells unplaced among its 232 register files | `make pnr-unit UNIT=...` |
+| Layout of `hg_policer`, `hg_classifier` and `hg_mgmt` (64 streams) | failed after two attempts each on older sources: the detailed routing of `hg_policer` and `hg_mgmt` did not fit in the machine's 23 GB, and the placement of `hg_classifier` left cells unplaced among its 232 register files. `hg_policer` has changed since and was not attempted again | `make pnr-unit UNIT=...` |
 | Layout of `hg_buffer_manager` at 512 cells | one attempt on older sources, stopped in global routing; its failing path after clock tree synthesis has since been registered | `make pnr-unit UNIT=hg_buffer_manager` |
 | Reduced netlist started from X in Icarus leaves reset with every control output known | passes on the netlist of the final sources (609,870 cells), with the library's clock gate model and register file models that drive X after every read clock edge without a read: `READY` at core cycle 542, every control output known to core cycle 646 | `make gl-reset` |
 | Reduced netlist passes the gate-level forwarding test | passes, 5 of 5 frames in 1,664 core cycles, on the same netlist | `make gl-forwarding` |
@@ -233,7 +231,7 @@ targets has two ports, 512 cells, 16 streams, 8 buckets and 16 entries
 | Item | Reason |
 |---|---|
 | `make synth` on the whole design | Not closed after seven attempts, the last one on the final sources: setup -94.0 ps at the slow corner (total -69,045.7 ps) for 1,318,879 cells, 2,571 register files and 1,435 clock gates (857,183 um2) in 1 h 16 min. The RC policer's read-modify-write, which failed by 111.5 ps before, no longer fails, because its state word is registered as it leaves the RAM (R7-34). The failing path now runs from `decode_queue_q[0]` of egress queue port 2 through a chain of 16 buffer pairs (about 950 ps) that pre-placement buffering builds for the fanout of that register, and through the queue select into the write data of the link RAM of queue port 8. The queue manager is unchanged, and earlier runs reported only their worst path, which lay elsewhere. The best figure of this target stays -11.7 ps, on sources before the RAM wrappers kept a held read copy. A change to the queue port would also need a new layout of `hg_queue_manager`, which did not fit beside the other layouts of this release. Hold fails by 25.5 ps at the fast corner, with ideal clocks, the figure of the flops of `hg_mac` that drive output ports directly. |
-| `make pnr` | Not passed. On the final sources `hg_scrubber`, `hg_mac`, `hg_reconfig`, `hg_ingress_port` and `hg_queue_manager` (at its reduced size) pass, `hg_mac`, `hg_reconfig` and `hg_queue_manager` laid out on sources that differ from the final ones only in package fields they do not read, in files of units they do not contain and, for `hg_queue_manager`, in the global routing setting that its second attempt added. `hg_ingress_port` passes on the final sources in its fourth run: two were stopped in detailed routing for lack of memory beside the whole-design synthesis, and the third failed hold at the slow corner by 19.4 ps before hold repair got a margin (see Gated read clocks in layout). `hg_host_port`, `hg_time_base` and `hg_sync` passed on older sources, and neither their files nor any package type they read has changed since. `hg_egress_lane`, whose RAM wrappers and epoch input changed, was not laid out again, because its detailed routing (18.9 GB) needs the machine to itself and the time was not found beside the whole-design synthesis and CI. `hg_policer`, `hg_classifier` and `hg_mgmt` (at its reduced size) failed after two attempts each on older sources (rows in the layout table of `syn/README.md`): the detailed routing of `hg_policer` and `hg_mgmt` grew past the machine's 23 GB in its first pass, and the placement of `hg_classifier` left cells unplaced among its 232 register files. The layout of `hg_buffer_manager` at its reduced size has had one attempt, on older sources, stopped in global routing, which failed setup by 252.3 ps after clock tree synthesis at the share lookup of buffer admission, since registered. None of these four was attempted again. A detailed routing holds 6 to 21 GB on this machine, so only one runs at a time. |
+| `make pnr` | Not passed. On the final sources `hg_scrubber`, `hg_mac`, `hg_reconfig`, `hg_ingress_port`, `hg_egress_lane` and `hg_queue_manager` (at its reduced size) pass, `hg_scrubber`, `hg_mac`, `hg_reconfig` and `hg_queue_manager` laid out on sources that differ from the final ones only in package fields they do not read and in files of units they do not contain. `hg_egress_lane` passed in its fourth run: the first ended with one router DRC violation, the second, at the settings of `hg_mac`, outgrew the machine's memory, and the third was stopped when the egress port changed. `hg_host_port`, `hg_time_base` and `hg_sync` passed on older sources, and neither their files nor any package type they read has changed since. `hg_policer`, `hg_classifier` and `hg_mgmt` (at its reduced size) failed after two attempts each on older sources (rows in the layout table of `syn/README.md`): the detailed routing of `hg_policer` and `hg_mgmt` grew past the machine's 23 GB, and the placement of `hg_classifier` left cells unplaced among its 232 register files. `hg_policer` has changed since (R7-34) and was not attempted again. The layout of `hg_buffer_manager` at its reduced size has had one attempt, on older sources, stopped in global routing. A detailed routing holds 6 to 22 GB on this machine, so only one runs at a time. No ECO or metal change was made, so no such script is kept. |
 | Gate-level tests | The top-level testbench of `dv/tb` needs eight ports and is not run on a netlist. The reduced netlist runs only `make gl-reset` and `make gl-forwarding`, without delays. |
 | Hold at output ports | -25.5 ps (total -2,220.9 ps) in `hg_mac` at `rx_count_gray_o`, `xgmii_txd_o` and `xgmii_txc_o`, on flops that drive an output port directly, after synthesis with ideal clocks. The output delays count from the clock's arrival at a flop of the unit, so in layout these ports need about 64 ps of path after their flop, which hold repair adds (+7.3 ps in the layout of `hg_mac`). |
 | Queue discard double fault | A multicast frame whose copies are discarded in two queues, by two independent uncorrectable queue link errors while it is queued on both, is counted by both discards. `LOST_CELLS` then reads up to that frame's cells too high while other frames are in use, and the admission charge of its ingress port and class up to as many cells too low. Both are exact again once the buffer drains. The limits are specified under Queue link errors and checked by `queue_ecc_double_fault`. |

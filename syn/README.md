@@ -171,7 +171,7 @@ between two units is checked only by `make synth`. The hold figure of
 | `hg_mac` | production | current | 13,324 | 2,311 | 11,349, 0 | 0 | +875.0 | +9.0 | pass |
 | `hg_time_base` | production | current | 18,285 | 2,506 | 17,681, 0 | 0 | +303.3 | +21.0 | pass |
 | `hg_reconfig` | production | current | 27,020 | 7,914 | 26,865, 0 | 0 | +107.0 | +17.2 | pass |
-| `hg_ingress_port` | production, port 0 | current | 46,965 | 7,758 | 42,237, 0 | 0 | +46.5 | +37.5 | pass, fourth run: two were stopped for lack of memory in detailed routing, and the third failed hold by 19.4 ps at the slow corner before the hold margin (detailed routing peaks at 22.5 GB on 8 threads) |
+| `hg_ingress_port` | production, port 0 | current | 48,999 | 8,108 | 44,022, 0 | 0 | +59.0 | +34.9 | pass (detailed routing peaks at 21.5 GB on 5 threads) |
 | `hg_sync` | production | earlier | 38,561 | 5,058 | 39,276, 0 | 0 | +53.5 | +27.3 | pass |
 | `hg_policer` | production | earlier | 60,709 before routing | 15,195 | | | -110.5 after global routing | +28.8 after global routing | fails after two attempts: global routing overflowed at the general settings, and detailed routing did not fit in the machine's 23 GB at those of `hg_mac` |
 | `hg_classifier` | production | earlier | 79,968 before clock tree synthesis | | | | -540.3 after placement | | fails after two attempts: detailed placement, and with `DETAIL_PLACEMENT_ARGS` the clock tree's legalization, left cells unplaced among its 232 register files |
