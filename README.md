@@ -263,6 +263,7 @@ targets has two ports, 512 cells, 16 streams, 8 buckets and 16 entries
 | Lower classes through chains of sets | While the schedule runs, lower classes wait while the cycle position is invalid and through the seek after it (specified), so an unbroken chain of time sets, steps or `CYCLE_LEN` writes keeps RC and BE frames in the buffer for as long as it lasts. In the receive chain tests, whose links receive at the smallest gap and so faster than an egress port sends, BE residence reached 26 us over chains of 10.4 us, far below the buffer thresholds. A chain of tens of microseconds at full load would fill the shares of the ingress ports and refuse frames at buffer admission. No test runs one. |
 | Time sets in quick succession | The specification does not say what a `TIME_SET_HI` write does when it follows another within the 8 core cycles it takes to apply, gives no lower bound for `CYCLE_LEN` while the schedule is stopped, and gives no reference cycle for the end of the retire interval. The burst tests check only the effect of the last set and keep their frames clear of the others. |
 | Silicon build tests | `make test-macros` runs four top-level tests on the silicon build. Tests that load a counter row by hierarchical path (such as `counter_carry`) reach only the flop array and cannot run on it. |
+| Sync frame cut after a chain of sets | Before the launch observation fix (R7-36), `sync_frames_chain_mix` with 2,999 writes per chain and seed 1 cut one BE sync frame after its SFD as late, about 28 us after the first chain, on both the sources before and after the ingress fixes. The tests pass on the final sources, but that run was not repeated and the cause was not shown to be the one that R7-36 fixed. |
 | RC idle age | The RC rule of Ingress policing makes a stream idle within 10 ms after its `next` has passed but gives no earliest time, so a frame that arrived early, before `next - rc_jitter`, and is judged after `next` could read as idle and conform. The design marks a stream idle only 2^23 ns (8.4 ms) or more after `next`, longer than any admission delay, so such a frame does not conform. The bench `rc_stress` accepts every verdict that the written rule allows. |
 | `INCREMENT_NS` strobes | A write of `INCREMENT_NS` applies the increment whatever its strobes, which the register map does not state. |
 | Two-core CI time | `bash .ci/run` was not timed on two cores on these sources. Its 163.7 CPU minutes were measured beside a layout, with more jobs than cores, which inflates CPU time. If that time held on two cores, a run there would take at least 82 minutes, inside the two-hour limit. The last two-core run, on older sources, took 53:25 at 105.8 CPU minutes. |
