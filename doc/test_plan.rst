@@ -578,6 +578,18 @@ own checks.
        short closes and every counter. ``SYNC_STEPS`` rises by one exactly at
        a usable close outside ``SYNCHRONIZED`` whose step, rounded from the
        reported ``SYNC_OFFSET``, is not zero.
+   * - ``sync_integrating_loss``
+     - Three masters at ``MIN_MASTERS`` 3, ``SYNC_CYCLES`` 8 and
+       ``LOSS_CYCLES`` 3. After coldstart one master drops out for two closes,
+       which are short and leave ``INTEGRATING`` with ``BAD`` at 1 and 2. Three
+       usable closes clear ``BAD`` and count ``GOOD``, and three more short
+       closes return to ``COLDSTART`` at the third. The switch then reaches
+       ``SYNCHRONIZED`` with three masters. A single short close in
+       ``INTEGRATING`` returns to ``COLDSTART`` at ``LOSS_CYCLES`` 1 (written
+       with synchronization off) and at ``LOSS_CYCLES`` 0 (written while it
+       runs). The state, ``GOOD`` and ``BAD`` after every close, the state
+       interrupt and ``irq_o``, ``SYNC_STEPS``, the ``SYNC_LIMITS`` read-back
+       and every counter. Every short close must find ``INTEGRATING``.
    * - ``sync_checks``
      - Two masters in coldstart, one 3 s ahead of the switch and one 3 s
        behind, whose offsets must read 0x7FFF_FFFF and 0x8000_0000 in

@@ -11,7 +11,7 @@ TEST_FILELIST ?= $(HG_ROOT)/rtl/hg_top.f
 TESTS := forwarding registers buffer_exhaustion throughput_random throughput_mix host_min_size \
 	reset_core reset_tx reset_rx ecc_multicast table_full stream_update rc_policing be_rate timestamps \
 	line_rate_64 line_rate_69 multicast_all class_order stream_rewrite queue_ecc queue_ecc_multicast queue_ecc_double_fault mac_errors tx_underrun \
-	host_tkeep reset_tx_last_beat sync_target sync_faulty sync_coldstart sync_checks sync_residence \
+	host_tkeep reset_tx_last_beat sync_target sync_faulty sync_coldstart sync_integrating_loss sync_checks sync_residence \
 	tt_accuracy tt_guard tt_gap_drop tt_late_full_empty tt_window_wrap tt_empty_gap \
 	reconfig_target reconfig_corners reconfig_refusals reconfig_races reconfig_jumbo_commit schedule_start step_guard sync_late_launch sync_settings \
 	cycle_timing sync_reconfig cycle_one_second tt_window_edges sync_eight_masters sync_lost_step time_increment \
@@ -34,7 +34,7 @@ TESTS := forwarding registers buffer_exhaustion throughput_random throughput_mix
 LONG_TESTS := throughput_random_long throughput_mix_long
 
 # tests of a few CPU minutes each, started first when tests run side by side
-SLOW_TESTS := sync_target sync_faulty sync_coldstart tt_accuracy tt_guard reconfig_target sync_eight_masters sync_negative_step tt_multicast_slot
+SLOW_TESTS := sync_target sync_faulty sync_coldstart sync_integrating_loss tt_accuracy tt_guard reconfig_target sync_eight_masters sync_negative_step tt_multicast_slot
 
 # protocols that tshark must find in a test's egress captures
 forwarding_PROTOCOLS := eth vlan ieee8021ad ip ipv6 arp udp tcp icmp
@@ -50,6 +50,7 @@ timestamps_ARGS := +CORE_PPM=80
 sync_target_ARGS := +CORE_PPM=95 +BUDGET=5000000
 sync_faulty_ARGS := +CORE_PPM=-70
 sync_coldstart_ARGS := +CORE_PPM=40
+sync_integrating_loss_ARGS := +CORE_PPM=-55
 sync_checks_ARGS := +CORE_PPM=-60
 sync_residence_ARGS := +CORE_PPM=-100
 sync_eight_masters_ARGS := +CORE_PPM=-50

@@ -782,9 +782,11 @@ class hg_sync_tests;
                status[1],
                sync.state.name()
                ));
-    else if (sync.state == SyncIntegrating && value[11:8] != 4'(sync.good))
+
+    // both counts read 0 in the states that do not count them
+    if (value[11:8] != 4'(sync.good))
       mismatch($sformatf("%s: SYNC_STATUS.GOOD %0d, model %0d", when, value[11:8], sync.good));
-    else if (sync.state != SyncColdstart && value[15:12] != 4'(sync.bad))
+    if (value[15:12] != 4'(sync.bad))
       mismatch($sformatf("%s: SYNC_STATUS.BAD %0d, model %0d", when, value[15:12], sync.bad));
   endtask
 
@@ -1119,6 +1121,118 @@ class hg_sync_tests;
         sync.short_closes
     );
     tests.finish_and_check('{300, 301, 302, 303, 304});
+  endtask
+
+  task write_limits(int unsigned min_masters, int unsigned sync_cycles, int unsigned loss_cycles);
+    bit [31:0] limits = {12'h0, 4'(loss_cycles), 4'h0, 4'(sync_cycles), 4'h0, 4'(min_masters)};
+    bit [31:0] value;
+    env.bus.write(RegSyncLimits, limits);
+    env.bus.read(RegSyncLimits, value);
+    if (value != limits)
+      mismatch($sformatf("SYNC_LIMITS reads 0x%08x after a write of 0x%08x", value, limits));
+    sync.min_masters = min_masters;
+    sync.sync_cycles = sync_cycles;
+    sync.loss_cycles = loss_cycles;
+  endtask
+
+  // Short closes in INTEGRATING with one of three masters silent. Two stay below LOSS_CYCLES 3
+  // and three reach it, then a single one reaches LOSS_CYCLES 1 and 0.
+  task run_sync_integrating_loss();
+    longint cycle;
+    longint unsigned ns;
+    realtime sampled;
+    int plan[$];
+    int phases[9] = '{1, 2, 3, 3, 12, 1, 1, 1, 1};
+    bit [2:0] masks[9] = '{3'b111, 3'b011, 3'b111, 3'b110, 3'b111, 3'b111, 3'b011, 3'b111, 3'b101};
+    int short_run = 0;
+    int losses = 0;
+    string visited = "";
+    hg_sync_state_e seen = SyncColdstart;
+    for (int id = 0; id < 3; id++) begin
+      hg_sync_master master = new(
+          sync, id, id, 300 + id, 90.0 - 45.0 * id, 300.0 + 211.0 * id, 1000 + 300 * id
+      );
+      add_master(master);
+    end
+    check_sync_resets();
+
+    // SYNC_CYCLES 8 keeps GOOD short of SYNCHRONIZED through the first three phases
+    write_limits(3, 8, 3);
+    env.bus.write(RegIrqEnable, 32'(1) << SyncIrqBit);
+    start_switch_ahead();
+    enable_sync(cycle);
+    foreach (phases[p]) for (int i = 0; i < phases[p]; i++) plan.push_back(p);
+
+    for (int index = 0; index < plan.size(); index++) begin
+      int phase = plan[index];
+      int changes = sync.state_changes;
+      bit first = index == 0 || plan[index-1] != phase;
+      bit short_close = $countones(masks[phase]) < 3;
+      int limit;
+
+      // LOSS_CYCLES 1 written with synchronization off, 0 while it runs in COLDSTART
+      if (first && phase == 5) begin
+        sync_off();
+        check_state("after SYNC_ENABLE was cleared");
+        write_limits(3, 8, 1);
+        sync_on();
+      end
+      if (first && phase == 7) write_limits(3, 8, 0);
+      limit = sync.loss_cycles == 0 ? 1 : int'(sync.loss_cycles);
+
+      // a short close outside INTEGRATING would not exercise the loss count
+      if (short_close && sync.state != SyncIntegrating)
+        tb_error($sformatf("cycle %0d of phase %0d: short close planned in %s", index, phase,
+                           sync.state.name()));
+      foreach (sync.masters[i]) sync.masters[i].active = masks[phase][i];
+      plan_cycle(cycle);
+      wait_phase(cycle, 6500.0);
+      env.api.read_time(ns, sampled);
+      wait_phase(cycle, 40000.0);
+      judge_cycle(cycle, ns, sampled, 1'b1);
+      check_irq(changes, $sformatf("cycle %0d of phase %0d", index, phase));
+
+      // the expected course, so that a model fault shared with the switch still fails
+      short_run = short_close ? short_run + 1 : 0;
+      if (short_close) begin
+        bit lost = short_run >= limit;
+        if (lost) losses++;
+        if (sync.state != (lost ? SyncColdstart : SyncIntegrating)
+            || sync.bad != (lost ? 0 : short_run) || sync.good != 0)
+          tb_error($sformatf(
+                   "cycle %0d: short close %0d at LOSS_CYCLES %0d left %s GOOD %0d BAD %0d",
+                   index,
+                   short_run,
+                   sync.loss_cycles,
+                   sync.state.name(),
+                   sync.good,
+                   sync.bad
+                   ));
+      end else if (sync.state == SyncIntegrating && sync.bad != 0)
+        tb_error($sformatf("cycle %0d: usable close left BAD %0d", index, sync.bad));
+      if (phase == 4 && index + 1 < plan.size() && plan[index+1] != phase
+          && sync.state != SyncSynchronized)
+        tb_error($sformatf("cycle %0d: %s after the recovery phase", index, sync.state.name()));
+      if (sync.state != seen) begin
+        visited = {visited, $sformatf(" %0d:%s", index, sync.state.name())};
+        seen = sync.state;
+      end
+      cycle++;
+    end
+    predict_idle_closes();
+    check_sync_counters();
+    if (losses != 3) tb_error($sformatf("%0d losses of INTEGRATING, expected 3", losses));
+    tests.results = $sformatf(
+        {
+          "%0d cycles of three masters with one dropped: two short closes in INTEGRATING at ",
+          "LOSS_CYCLES 3, recovery, three short closes to COLDSTART, synchronized with three, ",
+          "one short close each at LOSS_CYCLES 1 and 0; state changes at close%s; short closes %0d"
+        },
+        plan.size(),
+        visited,
+        sync.short_closes
+    );
+    tests.finish_and_check('{300, 301, 302});
   endtask
 
   // the set takes effect a few core cycles after the write of the high word

@@ -2280,6 +2280,10 @@ class hg_test_runner;
         hg_sync_tests cases = new(tests);
         cases.run_sync_coldstart();
       end
+      "sync_integrating_loss": begin
+        hg_sync_tests cases = new(tests);
+        cases.run_sync_integrating_loss();
+      end
       "sync_checks": begin
         hg_sync_tests cases = new(tests);
         cases.run_sync_checks();
