@@ -127,20 +127,19 @@ same for the whole run.
 
 | Target | What it does | Wall time in `make ci` | CPU time |
 |---|---|---|---|
-| `make lint` | Verilator `-Wall` and slang on `hg_top`, in the flop build and in the silicon build (`HG_RAM_MACROS`, with the register file models) | 0:34 | 0:34 |
-| `make elab` | Yosys reads the design and rejects latches, loops and bad nets, in the flop build and in the silicon build (the register files as black boxes) | 1:06 | 1:18 |
+| `make lint` | Verilator `-Wall` and slang on `hg_top`, in the flop build and in the silicon build (`HG_RAM_MACROS`, with the register file models) | 0:51 | 0:52 |
+| `make elab` | Yosys reads the design and rejects latches, loops and bad nets, in the flop build and in the silicon build (the register files as black boxes) | 1:22 | 1:42 |
 | `make test` | Unit testbenches, every top-level test and the macro tests | in `make ci` taken from the coverage run and `make test-macros` | |
-| `make test-macros` | Four top-level tests on the silicon build (`HG_RAM_MACROS` with the register file models), in `build/test_macros` | 8:24 | 8:57 |
-| `make coverage` | Line and branch coverage of `rtl/` over every test, and the test plan's cover points; in `make ci` also the test verdicts | 36:08 | 103:08 |
-| `make formal` | SymbiYosys proofs, 17 tasks | 0:01 to 3:34 per task | 11:15 in all |
-| `make mutants` | Planted one-line faults, each run against its test | 14:19 | 16:19 |
+| `make test-macros` | Four top-level tests on the silicon build (`HG_RAM_MACROS` with the register file models), in `build/test_macros` | 11:42 | 13:15 |
+| `make coverage` | Line and branch coverage of `rtl/` over every test, and the test plan's cover points; in `make ci` also the test verdicts | 48:13 | 131:02 |
+| `make formal` | SymbiYosys proofs, 17 tasks | 0:01 to 5:22 per task | 18:53 in all |
+| `make mutants` | Planted one-line faults, each run against its test | 23:02 | 24:15 |
 | `make test-long` | The long throughput runs, outside CI | | about 17 and 8 minutes |
 | `make synth`, `make synth-unit UNIT=<unit>`, `make pnr`, `make gl-synth`, `make gl` (`make gl-reset` and `make gl-forwarding`), `make gl-rtl` | Synthesis and timing, layout and gate-level tests (see `syn/README.md`) | outside CI | |
 
 The times are from `bash .ci/run` with an empty `HOME` and `CI_JOBS=4` on
-the final sources, on an 8-core machine that also ran the whole-design
-synthesis and the gate-level targets. `bash .ci/run` took 36:11 of wall time,
-and `make ci` took 36:08 and 141.5 CPU minutes (user and system). It ran 102
+the final sources, on an 8-core machine that ran nothing else. `bash .ci/run` took 48:18 of wall time,
+and `make ci` took 48:13 and 190.0 CPU minutes (user and system). It ran 103
 top-level tests, one of them a listed known failure (`runt_chain_probe`),
 17 unit testbench configurations and the four macro tests. On two cores
 (`taskset -c 0,1`, `CI_JOBS=2`) with the Debian packages already installed,
@@ -173,12 +172,12 @@ corner. Targets are the requirements'.
 | Residence time added to forwarded sync frames under load, time set while queued | within 6.4 ns | worst 2.78 ns | `make test-sync_residence` |
 | Arrival time of host frames offered back to back, in the correction field of forwarded sync frames and in `ARRIVAL_LO/HI` | within 1 ns of the first beat's handshake edge | worst -0.96 ns over 156 sync frames, -0.91 ns over 32 reads | `make test-host_arrival_stamps` |
 | Core clock, post-synthesis, per unit | 575 MHz | all twelve units synthesized alone meet setup at the slow corner, least slack +42.8 ps (`hg_sync`), `hg_policer` on the final sources and the others on sources before the clock-gated RAM read ports; table in `syn/README.md` | `make synth-unit UNIT=...` |
-| Planted one-line faults caught | 30, at most two waived | 43 rows: 39 killed, 2 proved equivalent (M07 by eqy, M05 at its outputs by a miter), 2 waived | `make mutants` |
-| RTL lines and branches run by all tests, and the test plan's cover points | 90% of lines and of branches, every cover point | 99.5% of lines, 98.1% of branches, 45 of 45 cover points | `make coverage` |
+| Planted one-line faults caught | 30, at most two waived | 44 rows: 40 killed, 2 proved equivalent (M07 by eqy, M05 at its outputs by a miter), 2 waived | `make mutants` |
+| RTL lines and branches run by all tests, and the test plan's cover points | 90% of lines and of branches, every cover point | 99.5% of lines, 98.2% of branches, 45 of 45 cover points | `make coverage` |
 
 Proofs from `make formal` (SymbiYosys), each at the reduced size given in
 its `.sby` file, one make target per task (`make formal-<task>`). Every task
-passed in the last `make ci`. The longest took 3:34 of wall time (`formal-overlap-invariants`):
+passed in the last `make ci`. The longest took 5:22 of wall time (`formal-overlap-invariants`):
 
 | Property | Result |
 |---|---|
