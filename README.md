@@ -142,9 +142,9 @@ the final sources, on an 8-core machine that ran nothing else. `bash .ci/run` to
 and `make ci` took 48:13 and 190.0 CPU minutes (user and system). It ran 103
 top-level tests, one of them a listed known failure (`runt_chain_probe`),
 17 unit testbench configurations and the four macro tests. On two cores
-(`taskset -c 0,1`, `CI_JOBS=2`) with the Debian packages already installed,
-`bash .ci/run` took 53:25 of wall time on older sources, when `make ci` took
-105.8 CPU minutes. It was not run on two cores again (see Known issues).
+(`taskset -c 0,1`, `CI_JOBS=2`, the Debian packages already installed) and
+on the same sources, `bash .ci/run` took 84:23 of wall time and `make ci`
+167.8 CPU minutes, inside the two-hour limit.
 
 ## Measured results
 
@@ -265,4 +265,3 @@ targets has two ports, 512 cells, 16 streams, 8 buckets and 16 entries
 | Sync frame cut after a chain of sets | Before the launch observation fix (R7-36), `sync_frames_chain_mix` with 2,999 writes per chain and seed 1 cut one BE sync frame after its SFD as late, about 28 us after the first chain, on both the sources before and after the ingress fixes. The tests pass on the final sources, but that run was not repeated and the cause was not shown to be the one that R7-36 fixed. |
 | RC idle age | The RC rule of Ingress policing makes a stream idle within 10 ms after its `next` has passed but gives no earliest time, so a frame that arrived early, before `next - rc_jitter`, and is judged after `next` could read as idle and conform. The design marks a stream idle only 2^23 ns (8.4 ms) or more after `next`, longer than any admission delay, so such a frame does not conform. The bench `rc_stress` accepts every verdict that the written rule allows. |
 | `INCREMENT_NS` strobes | A write of `INCREMENT_NS` applies the increment whatever its strobes, which the register map does not state. |
-| Two-core CI time | `bash .ci/run` was not timed on two cores on these sources. Its 163.7 CPU minutes were measured beside a layout, with more jobs than cores, which inflates CPU time. If that time held on two cores, a run there would take at least 82 minutes, inside the two-hour limit. The last two-core run, on older sources, took 53:25 at 105.8 CPU minutes. |
