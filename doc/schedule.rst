@@ -239,9 +239,13 @@ the seek is therefore guarded against every lower-class frame committed after
 the step, set or change.
 
 A frame handed to its egress port before a step keeps the launch time that it
-was given, in the time before the step. A lower-class frame committed before the
-position became invalid was guarded against the entries of the old timeline,
-and it keeps its place on the wire. Such a frame can keep the transmitter busy
+was given, in the time before the step. The launch time S of a lower-class frame
+is projected in continuous time and carried into synchronized time in the core
+cycle in which its egress port accepts the frame, so a step, set or length
+change between the two does not move it, and none holds lower classes while the
+schedule is stopped. A lower-class frame committed before the position became
+invalid was guarded against the entries of the old timeline, and it keeps its
+place on the wire. Such a frame can keep the transmitter busy
 for the wire time of the longest lower-class frame (7,383 ns for 9,216 bytes)
 plus the egress backlog and the fetch latency, counted from the core cycle in
 which the position became invalid. An entry handled after the seek whose entry

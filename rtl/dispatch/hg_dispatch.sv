@@ -185,8 +185,9 @@ module hg_dispatch
   logic               commit_ready;
   logic signed [15:0] limit;
   logic               floor;
-  hg_ns_t             launch_ns;
   hg_ns_t             launch_cont_ns;
+  logic        [31:0] sync_offset_q;
+  logic        [31:0] lower_launch;
   logic               lower_valid;
   hg_fetch_t          lower_fetch;
   logic               commit;
@@ -231,9 +232,23 @@ module hg_dispatch
       .resolve_ready_o (resolve_ready),
       .limit_o         (limit),
       .floor_o         (floor),
-      .launch_ns_o     (launch_ns),
       .launch_cont_ns_o(launch_cont_ns)
   );
+
+  // A lower-class launch is projected in continuous time and carried into
+  // synchronized time as the egress port takes the frame. The offset comes
+  // from the bus cycle that the port's transmit observation of that cycle
+  // comes from, so a step between projection and fetch moves both alike.
+  // Only the low 32 bits are carried, more than the conversion reads.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sync_offset_q <= '0;
+    end else begin
+      sync_offset_q <= timebus_i.now.ns[31:0] - timebus_i.continuous_ns[31:0];
+    end
+  end
+
+  assign lower_launch = launch_cont_ns[31:0] + sync_offset_q;
 
   hg_lower_select u_lower (
       .clk_i           (clk_i),
@@ -247,7 +262,7 @@ module hg_dispatch
       .commit_ready_i  (commit_ready),
       .limit_i         (limit),
       .floor_i         (floor),
-      .launch_ns_i     (launch_ns),
+      .launch_ns_i     (hg_ns_t'(lower_launch)),
       .launch_cont_ns_i(launch_cont_ns),
       .offer_valid_o   (lower_valid),
       .offer_ready_i   (fetch_ready_i && !tt_hold),

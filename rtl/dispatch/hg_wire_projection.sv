@@ -7,7 +7,7 @@ module hg_wire_projection
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    // only synchronized and continuous time are read here
+    // only continuous time and the step pulse are read here
     /* verilator lint_off UNUSEDSIGNAL */
     input hg_timebus_t timebus_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -29,7 +29,6 @@ module hg_wire_projection
     output logic               resolve_ready_o,
     output logic signed [15:0] limit_o,
     output logic               floor_o,
-    output hg_ns_t             launch_ns_o,
     output hg_ns_t             launch_cont_ns_o
 );
 
@@ -59,8 +58,6 @@ module hg_wire_projection
   // after two more and the aligned start, launch and limit after four more
   localparam int unsigned SETTLE = 9;
   localparam int unsigned SETTLE_PIPELINE = 6;
-  // samples older than a step give launch times of the old timeline
-  localparam int unsigned STEP_SETTLE = 10;
 
   // Wire projection on the low 32 bits of continuous time, which never
   // steps. next_free_q is the projected end of the last committed frame plus
@@ -82,7 +79,6 @@ module hg_wire_projection
   logic    [       31:0]       launch_at_q;
 
   logic    [       31:0]       now1_q;
-  hg_ns_t                      sync1_q;
   hg_ns_t                      cont1_q;
   logic    [       31:0]       lead1_q;
   logic                        launch_ahead1_q;
@@ -92,34 +88,26 @@ module hg_wire_projection
   logic    [       31:0]       start2_q;
   logic    [       31:0]       cap2_q;
   logic    [       31:0]       now2_q;
-  hg_ns_t                      sync2_q;
   hg_ns_t                      cont2_q;
 
   logic                        capped3;
   logic    [       31:0]       start3_q;
   logic    [       31:0]       now3_q;
-  hg_ns_t                      sync3_q;
   hg_ns_t                      cont3_q;
 
   logic    [       31:0]       offset4_q;
   logic    [       31:0]       start4_q;
-  hg_ns_t                      sync4_q;
   hg_ns_t                      cont4_q;
 
-  logic    [       31:0]       launch5_low_q;
-  logic                        launch5_carry_q;
-  logic    [       31:0]       launch5_high_q;
   logic    [       31:0]       cont5_low_q;
   logic                        cont5_carry_q;
   logic    [       31:0]       cont5_high_q;
   logic    [       31:0]       start5_q;
 
   logic    [       31:0]       start6_q;
-  hg_ns_t                      launch6_q;
   hg_ns_t                      cont6_q;
 
   logic    [       31:0]       start7_q;
-  hg_ns_t                      launch7_q;
   hg_ns_t                      cont7_q;
 
   logic    [       31:0]       window_q;
@@ -143,7 +131,6 @@ module hg_wire_projection
   /* verilator lint_on UNUSEDSIGNAL */
   logic    [HISTORY-1:0][15:0] history_q;
   logic    [        3:0]       settle_q;
-  logic    [        3:0]       step_settle_q;
 
   // A resolved entry enters the projection like a committed frame at its
   // entry time, with no wire time when it sent nothing. The next projected
@@ -181,13 +168,11 @@ module hg_wire_projection
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       settle_q          <= 4'(SETTLE);
-      step_settle_q     <= '0;
       next_free_q       <= '0;
       idle_q            <= 1'b1;
       launch_wait_q     <= 1'b0;
       launch_at_q       <= '0;
       now1_q            <= '0;
-      sync1_q           <= '0;
       cont1_q           <= '0;
       lead1_q           <= LEAD_NS;
       launch_ahead1_q   <= 1'b0;
@@ -195,28 +180,20 @@ module hg_wire_projection
       start2_q          <= LEAD_NS;
       cap2_q            <= LEAD_NS;
       now2_q            <= '0;
-      sync2_q           <= '0;
       cont2_q           <= '0;
       start3_q          <= LEAD_NS;
       now3_q            <= '0;
-      sync3_q           <= '0;
       cont3_q           <= '0;
       offset4_q         <= '0;
       start4_q          <= '0;
-      sync4_q           <= '0;
       cont4_q           <= '0;
-      launch5_low_q     <= '0;
-      launch5_carry_q   <= 1'b0;
-      launch5_high_q    <= '0;
       cont5_low_q       <= '0;
       cont5_carry_q     <= 1'b0;
       cont5_high_q      <= '0;
       start5_q          <= '0;
       start6_q          <= '0;
-      launch6_q         <= '0;
       cont6_q           <= '0;
       start7_q          <= '0;
-      launch7_q         <= '0;
       cont7_q           <= '0;
       window_q          <= '0;
       commit1_q         <= 1'b0;
@@ -241,15 +218,8 @@ module hg_wire_projection
         settle_q <= settle_q - 1'b1;
       end
 
-      if (timebus_i.stepped) begin
-        step_settle_q <= 4'(STEP_SETTLE);
-      end else if (step_settle_q != '0) begin
-        step_settle_q <= step_settle_q - 1'b1;
-      end
-
       // time samples
       now1_q <= timebus_i.continuous_ns[31:0];
-      sync1_q <= timebus_i.now.ns;
       cont1_q <= timebus_i.continuous_ns;
       lead1_q <= timebus_i.continuous_ns[31:0] + LEAD_NS;
       launch_ahead1_q <= launch_wait_q && $signed(launch_at_q - timebus_i.continuous_ns[31:0]) > 0;
@@ -258,33 +228,26 @@ module hg_wire_projection
       start2_q <= ahead2 ? next_free_q : lead1_q;
       cap2_q <= (launch_ahead1_q ? launch_lead_q : lead1_q) + window_q;
       now2_q <= now1_q;
-      sync2_q <= sync1_q;
       cont2_q <= cont1_q;
       idle_q <= idle_d;
 
       start3_q <= capped3 ? cap2_q : start2_q;
       now3_q <= now2_q;
-      sync3_q <= sync2_q;
       cont3_q <= cont2_q;
 
-      // launch time in synchronized and continuous ns, the 64-bit adds in two halves
+      // launch time in continuous ns, the 64-bit add in two halves
       offset4_q <= start3_q - now3_q;
       start4_q <= start3_q;
-      sync4_q <= sync3_q;
       cont4_q <= cont3_q;
 
-      {launch5_carry_q, launch5_low_q} <= {1'b0, sync4_q[31:0]} + {1'b0, offset4_q};
-      launch5_high_q <= sync4_q[63:32];
       {cont5_carry_q, cont5_low_q} <= {1'b0, cont4_q[31:0]} + {1'b0, offset4_q};
       cont5_high_q <= cont4_q[63:32];
       start5_q <= start4_q;
 
-      launch6_q <= {launch5_high_q + 32'(launch5_carry_q), launch5_low_q};
       cont6_q <= {cont5_high_q + 32'(cont5_carry_q), cont5_low_q};
       start6_q <= start5_q;
 
       // aligned with the guard limit of the same start
-      launch7_q <= launch6_q;
       cont7_q <= cont6_q;
       start7_q <= start6_q;
 
@@ -349,11 +312,11 @@ module hg_wire_projection
       .commit_length_i(commit_length_i)
   );
 
-  assign commit_ready_o   = settle_q == '0 && guard_ready && step_settle_q == '0
-                         && !timebus_i.stepped;
+  // the walker raises its hold a cycle after a step, so a commit in the
+  // step's own cycle waits too
+  assign commit_ready_o = settle_q == '0 && guard_ready && !timebus_i.stepped;
   assign resolve_ready_o = settle_q <= 4'(SETTLE_PIPELINE);
   assign floor_o = floor_q;
-  assign launch_ns_o = launch7_q;
   assign launch_cont_ns_o = cont7_q;
 
   // pipeline bookkeeping

@@ -113,6 +113,7 @@ module hg_egress_port
   logic                                     accept;
   logic                                     accept_skip;
   logic                                     accept_launch;
+  logic                                     launch_hold;
   hg_len_t                                  accept_last_byte;
   logic                                     retire;
   logic                                     read_issued;
@@ -126,13 +127,16 @@ module hg_egress_port
 
   // the backlog settles two cycles after an accept, so the cycle after one takes none
   assign fetch_ready_o = ready_q && (alloc_q - retire_q) != (CTX_W + 1)'(CONTEXTS)
-                      && !accept_q && backlog <= BACKLOG_W'(COMMIT_BYTES);
+                      && !accept_q && backlog <= BACKLOG_W'(COMMIT_BYTES) && !launch_hold;
   assign accept = fetch_valid_i && fetch_ready_o;
 
-  // A launch needs an observed tx domain. A frame fetched while the domain
-  // is in reset or not yet observed is drained like any frame during a reset.
+  // A launch is converted with the observation of its accept cycle. Time sets
+  // leave the observation invalid until the next count step, so a frame with
+  // a launch waits for a valid one while the transmitter runs, and is drained
+  // like any frame while the transmitter is in reset.
   assign accept_launch = !IS_HOST && fetch_i.launch_valid;
-  assign accept_skip = fetch_i.discard || !tx_live || (accept_launch && !tx_obs_i.valid);
+  assign launch_hold = accept_launch && tx_live && !tx_obs_i.valid;
+  assign accept_skip = fetch_i.discard || !tx_live;
   assign accept_last_byte = fetch_i.length - 1'b1;
 
   assign retire = retire_q != alloc_q
@@ -502,6 +506,8 @@ module hg_egress_port
   `HG_INVARIANT(a_desc_rsp_expected, clk_i, rst_ni,
                 !desc_rd_rsp_valid_i || desc_rsp_q != desc_req_q)
   `HG_INVARIANT(a_fetch_length, clk_i, rst_ni, !accept || fetch_i.length != '0)
+  `HG_INVARIANT(a_launch_observed, clk_i, rst_ni,
+                !(accept && accept_launch && !accept_skip) || tx_obs_i.valid)
 
   // credits
   `HG_INVARIANT(a_stamp_credit, clk_i, rst_ni, !stamp_valid || !stamp_full)

@@ -19,10 +19,12 @@ module hg_dispatch_tb;
   end
 
   // time base model: synchronized time advances by the nominal increment,
-  // continuous time is synchronized time less the sum of steps
+  // continuous time is synchronized time less the sum of steps, which
+  // cont_back_q takes in the same edge as the accumulator
   logic        [95:0] acc_q;
   longint             step_add = 0;
   longint             step_sum;
+  longint             cont_back_q;
   int                 invalid_left;
   bit                 step_pulse;
   longint             cycle_len;
@@ -34,9 +36,11 @@ module hg_dispatch_tb;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      acc_q <= '0;
+      acc_q       <= '0;
+      cont_back_q <= 0;
     end else begin
-      acc_q <= acc_q + 96'(HG_NOMINAL_INCREMENT) + (96'(step_add) << 32);
+      acc_q       <= acc_q + 96'(HG_NOMINAL_INCREMENT) + (96'(step_add) << 32);
+      cont_back_q <= cont_back_q + step_add;
       step_add = 0;
     end
   end
@@ -47,7 +51,7 @@ module hg_dispatch_tb;
     timebus = '0;
     timebus.now.ns = hg_ns_t'(ns);
     timebus.now.frac = acc_q[31:0];
-    timebus.continuous_ns = hg_ns_t'(ns - step_sum);
+    timebus.continuous_ns = hg_ns_t'(ns - cont_back_q);
     timebus.cycle_len_ns = hg_cycle_ns_t'(cycle_len);
     timebus.cycle_num = hg_cycle_num_t'(ns / cycle_len);
     timebus.cycle_ns = hg_cycle_ns_t'(ns % cycle_len);

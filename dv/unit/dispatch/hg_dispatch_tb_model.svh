@@ -183,6 +183,7 @@ int unsigned next_handle = 1;
 int unsigned lower_min_len = 60;
 int unsigned lower_max_len = 1514;
 int unsigned jumbo_percent = 0;
+int unsigned sync_percent = 0;
 bit [HG_QUEUES-1:0] lower_enable = '0;
 int unsigned gap_limit_m = 32'hFFFF_FFFF;
 
@@ -266,6 +267,15 @@ endfunction
 // the position as the dispatcher saw it in the cycle before
 bit position_lost_q = 1'b0;
 
+// synchronized less continuous time in the cycle before and in this one
+longint back_before_q = 0;
+longint back_now_q = 0;
+
+always @(negedge clk) begin
+  back_before_q <= back_now_q;
+  back_now_q    <= cont_back_q;
+end
+
 always @(posedge clk) position_lost_q <= epoch.running && (!timebus.cycle_valid || timebus.stepped);
 
 always @(posedge clk) begin
@@ -317,9 +327,18 @@ always @(posedge clk) begin
         error($sformatf("frame of length %0d sent past the gap limit", fetch.length));
       end
       if (fetch.launch_valid) begin
-        start = longint'(fetch.launch_ns);
-        if (longint'(fetch.launch_cont_ns) != start - step_sum) begin
-          error($sformatf("launch %0d in continuous at_ns %0d", start, fetch.launch_cont_ns));
+        if (fetch.tclass == HG_TC_TT) begin
+          start = longint'(fetch.launch_ns);
+          if (longint'(fetch.launch_cont_ns) != start - cont_back_q) begin
+            error($sformatf("launch %0d in continuous at_ns %0d", start, fetch.launch_cont_ns));
+          end
+        end else begin
+          // a lower-class launch comes in the timeline of the cycle before its fetch
+          start = longint'(fetch.launch_cont_ns) + cont_back_q;
+          if (fetch.launch_ns[31:0] != 32'(longint'(fetch.launch_cont_ns) + back_before_q)) begin
+            error($sformatf("lower launch %0d for continuous %0d with time %0d ahead",
+                            fetch.launch_ns[31:0], fetch.launch_cont_ns, back_before_q));
+          end
         end
         if (start < now + FETCH_MODEL_NS - 24 && fetch.tclass != HG_TC_TT) begin
           error($sformatf("sync frame launch %0d within the fetch latency of %0d", start, now));
@@ -357,7 +376,8 @@ always @(posedge clk) begin
         frame.handle = next_handle;
         frame.length = $urandom_range(lower_max_len, lower_min_len);
         if ($urandom_range(99) < jumbo_percent) frame.length = $urandom_range(9212, 4000);
-        frame.sync = q >= int'(HG_TC_RC0) && $urandom_range(3) == 0;
+        frame.sync = (q >= int'(HG_TC_RC0) && $urandom_range(3) == 0)
+            || $urandom_range(99) < sync_percent;
         frame.queued_at = $time;
         next_handle = (next_handle + 1) % 8192;
         lower_q[q].push_back(frame);

@@ -49,6 +49,8 @@ task automatic tt_traffic();
 endtask
 
 task automatic reset_all();
+  // away from the clock edge, where the model's checks still run
+  @(negedge clk);
   rst_n <= 1'b0;
   epoch <= '0;
   table_info <= {2{hg_table_info_t'{length: '0, largest_gap: '1}}};
@@ -69,6 +71,7 @@ task automatic reset_all();
   fetch_enable = 1;
   lower_enable = '0;
   jumbo_percent = 0;
+  sync_percent = 0;
   lower_min_len = 60;
   lower_max_len = 1514;
   gap_limit_m = 32'hFFFF_FFFF;
@@ -544,6 +547,64 @@ task automatic test_scrubber();
   report("scrubber", start_errors);
 endtask
 
+// the wire keeps running through a step or set of synchronized time
+function automatic void shift_wire(longint step);
+  wire_free += step;
+  foreach (wire_q[i]) begin
+    wire_q[i].start += step;
+    wire_q[i].stop += step;
+  end
+endfunction
+
+// Time sets 2 core cycles apart, each 3 ns back, while the schedule is
+// stopped and 60 to 64-byte frames wait on every queue, half of them sync
+// frames. Lower classes keep the line busy through the chain, and the model
+// checks every lower-class launch in the timeline of its fetch.
+task automatic test_set_chain();
+  int start_errors;
+  int sync_before;
+  longint bytes;
+  start_errors = errors;
+  reset_all();
+  lower_enable = '1;
+  lower_min_len = 60;
+  lower_max_len = 64;
+  sync_percent = 50;
+  repeat (2000) @(posedge clk);
+  bytes = 0;
+  sync_before = lower_sync_count;
+  fork
+    begin
+      for (int set = 0; set < 3000; set++) begin
+        @(negedge clk);
+        step_pulse = 1'b0;
+        step_add = -3;
+        invalid_left = 1;
+        @(negedge clk);
+        step_pulse = 1'b1;
+        step_sum -= 3;
+        shift_wire(-3);
+      end
+      @(negedge clk);
+      step_pulse = 1'b0;
+    end
+    begin
+      // 4,000 cycles in the middle of the chain are 6,957 ns, or 8,696 byte times
+      repeat (1000) @(posedge clk);
+      repeat (4000) begin
+        @(posedge clk);
+        if (fetch_valid && fetch_ready && !fetch.discard) bytes += longint'(fetch.length) + 24;
+      end
+    end
+  join
+  if (bytes < 8000) error($sformatf("%0d byte times in 4,000 cycles of the chain", bytes));
+  if (lower_sync_count - sync_before < 20) error("too few sync frames in the chain");
+  repeat (60) @(posedge clk);
+  invalid_left = 0;
+  repeat (2000) @(posedge clk);
+  report("set_chain", start_errors);
+endtask
+
 // One entry at three quarters of a short cycle, TT frames of at most 100 bytes,
 // and lower classes on every queue up to the largest usable gap
 task automatic short_cycle_table(longint length);
@@ -730,6 +791,7 @@ initial begin
     test_short_start();
   end else begin
     test_line_rate();
+    test_set_chain();
     test_basic();
     test_gap_drop();
     test_one_entry();
