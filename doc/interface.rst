@@ -285,13 +285,24 @@ When the transmit FIFO runs dry inside a frame, the transmitter puts the error
 character directly after the last byte it sent, followed by idle, and discards
 the rest of the frame as it arrives. The frame is counted as ``UNDERRUN``.
 
-Frames with a launch time are held until the transmit cycle and lane of
-their launch time. TT frames, sync frames of every class and the first RC or
-BE frame after an entry that sent nothing carry one (see Time-triggered
-dispatch). A frame whose launch time has already passed when the
-transmitter could start it is sent at once and counted as ``LATE_LAUNCH``.
-A frame starts late when its start character is placed in a later transmit
-cycle than its launch time, or in the same cycle on a later lane.
+Frames with a launch time are held until the transmit cycle and lane of their
+launch time. TT frames, sync frames of every class and the first RC or BE frame
+after an entry that sent nothing carry one (see Time-triggered dispatch). The
+egress port converts a launch time to the nearest transmit lane, using an
+observation of the transmit cycle count from the core cycle in which it accepts
+the frame. It accepts a frame with a launch time only while that observation is
+valid, which a step or set of synchronized time interrupts until the next
+transmit cycle. Observations lag the count by 2 to 3 core cycles, so two launch
+times converted with different observations can land up to a lane closer
+together than they are. A frame is therefore given the lane after the nearest
+one when the frame with a launch time accepted before it launches less than
+4,096 ns earlier in continuous time, and the nearest lane lies fewer whole
+lanes (3.2 ns each) after that frame's lane than their launch times are apart.
+The start character of a frame with a launch time leaves within 6.4 ns of that
+time. A frame whose launch time has already passed when the transmitter could
+start it is sent at once and counted as ``LATE_LAUNCH``. A frame starts late
+when its start character is placed in a later transmit cycle than its launch
+time, or in the same cycle on a later lane.
 
 A sync frame that would start late is not sent, because its correction field
 holds the residence time of its launch time (see Transparent clock). In the

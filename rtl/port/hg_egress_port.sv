@@ -279,9 +279,10 @@ module hg_egress_port
     assign stamp_valid = 1'b0;
     assign stamp_in    = '0;
   end else begin : g_launch
-    logic    launch_req_q;
-    hg_ns_t  launch_ns_q;
-    hg_obs_t launch_obs_q;
+    logic           launch_req_q;
+    hg_ns_t         launch_ns_q;
+    logic    [31:0] launch_cont_q;
+    hg_obs_t        launch_obs_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -296,19 +297,22 @@ module hg_egress_port
     // leave it invalid or in the new timeline.
     always_ff @(posedge clk_i) begin
       if (accept) begin
-        launch_ns_q  <= fetch_i.launch_ns;
-        launch_obs_q <= tx_obs_i;
+        launch_ns_q   <= fetch_i.launch_ns;
+        launch_cont_q <= fetch_i.launch_cont_ns[31:0];
+        launch_obs_q  <= tx_obs_i;
       end
     end
 
     hg_launch_to_tx u_launch (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .valid_i    (launch_req_q),
-        .launch_ns_i(launch_ns_q),
-        .tx_obs_i   (launch_obs_q),
-        .valid_o    (stamp_valid),
-        .launch_o   (stamp_in)
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .valid_i      (launch_req_q),
+        .launch_ns_i  (launch_ns_q),
+        .launch_cont_i(launch_cont_q),
+        .tx_obs_i     (launch_obs_q),
+        .restart_i    (!tx_live),
+        .valid_o      (stamp_valid),
+        .launch_o     (stamp_in)
     );
   end
 

@@ -7,10 +7,12 @@ SEED ?= 1
 RUN_FLAGS ?=
 JOBS ?= $(shell nproc)
 
-# the dispatcher, the slot pipeline and the files they build on, in design
-# file list order
+# the dispatcher, the slot pipeline, the transmit time bridge and launch
+# conversion of an egress port, and the files they build on, in design file
+# list order
 DESIGN_FILES := $(subst $${HG_ROOT},$(HG_ROOT),$(shell cat $(HG_ROOT)/rtl/hg_top.f))
 RTL := $(filter %/rtl/pkg/hg_pkg.sv %/rtl/common/hg_ram_1r1w.sv %/rtl/queue/hg_slot_pipeline.sv \
+	%/rtl/common/hg_sync_cell.sv %/rtl/time/hg_time_bridge.sv %/rtl/time/hg_launch_to_tx.sv \
 	$(HG_ROOT)/rtl/dispatch/%,$(DESIGN_FILES))
 TB := $(CURDIR)/hg_dispatch_tb.sv
 TB_INCLUDES := $(wildcard $(CURDIR)/*.svh)

@@ -27,6 +27,8 @@ module hg_dispatch_tb;
   longint             cont_back_q;
   int                 invalid_left;
   bit                 step_pulse;
+  // the time base's jump, in the cycle before the bus shows the new time
+  bit                 jump_now;
   longint             cycle_len;
   hg_timebus_t        timebus;
 
@@ -81,6 +83,7 @@ module hg_dispatch_tb;
   hg_queue_t                            deq_queue;
 
   logic                                 fetch_valid;
+  logic                                 fetch_room;
   logic                                 fetch_ready;
   hg_fetch_t                            fetch;
 
@@ -208,6 +211,69 @@ module hg_dispatch_tb;
     scrub_valid          = use_scrubber ? scrubber_valid[PORT] : tb_scrub_valid;
     scrub_stream         = use_scrubber ? scrubber_stream : tb_scrub_stream;
   end
+
+  // Transmit side of an egress port: a transmit count of 6.4 ns cycles,
+  // 60 ppm slow against continuous time, the time bridge that observes it,
+  // and the conversion of launch times.
+  localparam real TX_PERIOD_NS = 6.4 * 1.00006;
+  localparam real TX_PHASE_NS = 2.3;
+
+  real           cont_real;
+  logic   [15:0] tx_count;
+  logic   [15:0] tx_count_gray;
+  hg_ns_t        now_rounded;
+  hg_obs_t       tx_obs;
+  logic          jump;
+
+  always_comb begin
+    cont_real = real'(now_ns() - cont_back_q) + real'(acc_q[31:0]) / 4294967296.0;
+    tx_count = 16'(longint'($floor((cont_real - TX_PHASE_NS) / TX_PERIOD_NS)));
+    tx_count_gray = tx_count ^ (tx_count >> 1);
+    now_rounded = timebus.now.ns + hg_ns_t'(acc_q[31]);
+    jump = jump_now;
+  end
+
+  hg_time_bridge u_bridge (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .count_gray_i(tx_count_gray),
+      .active_i    (1'b1),
+      .now_ns_i    (now_rounded),
+      .jump_i      (jump),
+      .obs_o       (tx_obs)
+  );
+
+  // the egress port takes a frame with a launch only with a valid observation
+  assign fetch_ready = fetch_room && !(fetch_valid && fetch.launch_valid && !fetch.discard
+                                       && !tx_obs.valid);
+
+  logic        launch_req_q;
+  hg_ns_t      launch_ns_q;
+  logic [31:0] launch_cont_q;
+  hg_obs_t     launch_obs_q;
+  logic        stamp_valid;
+  hg_stamp_t   stamp;
+
+  always @(posedge clk) begin
+    launch_req_q <= rst_n && fetch_valid && fetch_ready && fetch.launch_valid && !fetch.discard;
+    if (fetch_valid && fetch_ready) begin
+      launch_ns_q   <= fetch.launch_ns;
+      launch_cont_q <= fetch.launch_cont_ns[31:0];
+      launch_obs_q  <= tx_obs;
+    end
+  end
+
+  hg_launch_to_tx u_launch (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .valid_i      (launch_req_q),
+      .launch_ns_i  (launch_ns_q),
+      .launch_cont_i(launch_cont_q),
+      .tx_obs_i     (launch_obs_q),
+      .restart_i    (1'b0),
+      .valid_o      (stamp_valid),
+      .launch_o     (stamp)
+  );
 
   `include "hg_dispatch_tb_model.svh"
   `include "hg_dispatch_tb_tests.svh"

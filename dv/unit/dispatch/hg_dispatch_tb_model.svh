@@ -221,7 +221,7 @@ always @(negedge clk) begin
     left = (wire_q[i].stop - now) * 5 / 4;
     backlog += (left < wire_q[i].bytes) ? left : wire_q[i].bytes;
   end
-  fetch_ready <= fetch_enable && !accepted_q && backlog <= EGRESS_COMMIT_BYTES;
+  fetch_room <= fetch_enable && !accepted_q && backlog <= EGRESS_COMMIT_BYTES;
 end
 
 // lower-class frame against every entry at_ns
@@ -382,6 +382,61 @@ always @(posedge clk) begin
         next_handle = (next_handle + 1) % 8192;
         lower_q[q].push_back(frame);
       end
+    end
+  end
+end
+
+// Launch conversion: a frame with a launch lies at least as many whole lanes
+// (3.2 ns) after the one before as their continuous launch times are apart,
+// when that is below 4,096 ns, so the transmitter can start it there. Its
+// lane is compared with the true lane of its continuous launch time.
+bit launch_checks = 0;
+longint launch_cont_fifo[$];
+bit last_launch_valid = 0;
+longint last_launch_cont;
+int last_launch_lane;
+int launch_pairs = 0;
+real launch_error_min = 1.0e9;
+real launch_error_max = -1.0e9;
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    launch_cont_fifo.delete();
+    last_launch_valid = 0;
+  end else begin
+    if (fetch_valid && fetch_ready && fetch.launch_valid && !fetch.discard) begin
+      launch_cont_fifo.push_back(longint'(fetch.launch_cont_ns[31:0]));
+    end
+    if (stamp_valid) begin
+      longint cont;
+      int lane;
+      real lanes_true;
+      real lane_error;
+      cont = launch_cont_fifo.pop_front();
+      lane = int'({stamp.count, stamp.lane});
+      if (launch_checks && last_launch_valid && cont > last_launch_cont
+          && cont - last_launch_cont < 4096) begin
+        int span_lanes;
+        int spacing;
+        span_lanes = int'((cont - last_launch_cont) * 5 / 16);
+        spacing = (lane - last_launch_lane + 65536 * 2) % (65536 * 2);
+        launch_pairs++;
+        if (spacing < span_lanes) begin
+          error($sformatf("launch %0d at lane %0d, %0d lanes after the one %0d ns before",
+                          cont, lane, spacing, cont - last_launch_cont));
+        end
+      end
+      if (launch_checks) begin
+        lanes_true = 2.0 * (real'(cont) - TX_PHASE_NS) / TX_PERIOD_NS;
+        lane_error = real'(lane) - (lanes_true - 131072.0 * $floor(lanes_true / 131072.0));
+        if (lane_error > 65536.0) lane_error -= 131072.0;
+        if (lane_error < -65536.0) lane_error += 131072.0;
+        if (lane_error * 3.2 < launch_error_min) launch_error_min = lane_error * 3.2;
+        if (lane_error * 3.2 > launch_error_max) launch_error_max = lane_error * 3.2;
+      end
+      last_launch_valid = 1;
+      last_launch_cont = cont;
+      last_launch_lane = lane;
     end
   end
 end

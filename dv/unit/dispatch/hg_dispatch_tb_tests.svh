@@ -68,10 +68,12 @@ task automatic reset_all();
   step_sum = 0;
   invalid_left = 0;
   step_pulse = 0;
+  jump_now = 0;
   fetch_enable = 1;
   lower_enable = '0;
   jumbo_percent = 0;
   sync_percent = 0;
+  launch_checks = 0;
   lower_min_len = 60;
   lower_max_len = 1514;
   gap_limit_m = 32'hFFFF_FFFF;
@@ -312,6 +314,7 @@ task automatic test_step();
   while (now_ns() % cycle_len < 7000 || now_ns() % cycle_len > 7100) @(posedge clk);
   guard_checks = 0;
   step_add = 7300;
+  jump_now = 1;
   step_sum += 7300;
   invalid_left = 60;
   step_pulse = 1;
@@ -319,6 +322,7 @@ task automatic test_step();
   exp_q.delete();
   @(posedge clk);
   step_pulse = 0;
+  jump_now = 0;
   while (invalid_left != 0) begin
     @(posedge clk);
     invalid_left--;
@@ -570,6 +574,7 @@ task automatic test_set_chain();
   lower_min_len = 60;
   lower_max_len = 64;
   sync_percent = 50;
+  launch_checks = 1;
   repeat (2000) @(posedge clk);
   bytes = 0;
   sync_before = lower_sync_count;
@@ -579,9 +584,11 @@ task automatic test_set_chain();
         @(negedge clk);
         step_pulse = 1'b0;
         step_add = -3;
+        jump_now = 1'b1;
         invalid_left = 1;
         @(negedge clk);
         step_pulse = 1'b1;
+        jump_now = 1'b0;
         step_sum -= 3;
         shift_wire(-3);
       end
@@ -603,6 +610,29 @@ task automatic test_set_chain();
   invalid_left = 0;
   repeat (2000) @(posedge clk);
   report("set_chain", start_errors);
+endtask
+
+// Frames with a launch on every queue, backlogged, with the schedule
+// stopped. Launches converted with different observations keep their
+// projected spacing in whole lanes.
+task automatic test_launch_spacing();
+  int start_errors;
+  start_errors = errors;
+  reset_all();
+  lower_enable = '1;
+  lower_min_len = 60;
+  lower_max_len = 130;
+  sync_percent = 100;
+  launch_checks = 1;
+  launch_pairs = 0;
+  launch_error_min = 1.0e9;
+  launch_error_max = -1.0e9;
+  repeat (60000) @(posedge clk);
+  if (launch_pairs < 500) error($sformatf("%0d launch pairs", launch_pairs));
+  $display("launch_spacing: %0d pairs, lane error %.2f to %.2f ns", launch_pairs, launch_error_min,
+           launch_error_max);
+  launch_checks = 0;
+  report("launch_spacing", start_errors);
 endtask
 
 // One entry at three quarters of a short cycle, TT frames of at most 100 bytes,
@@ -630,6 +660,7 @@ endtask
 task automatic lose_position(longint step, longint length);
   guard_checks = 0;
   step_add = step;
+  jump_now = step != 0;
   step_sum += step;
   // the wire keeps running through the step
   wire_free += step;
@@ -647,6 +678,7 @@ task automatic lose_position(longint step, longint length);
   end
   @(posedge clk);
   step_pulse = 0;
+  jump_now = 0;
   while (invalid_left != 0) begin
     @(posedge clk);
     invalid_left--;
@@ -784,7 +816,7 @@ endtask
 initial begin
   rst_n = 1'b0;
   cycle_len = 20000;
-  fetch_ready = 1'b0;
+  fetch_room = 1'b0;
   qhead = '0;
   if (ENTRIES >= 1024) begin
     test_full_table();
@@ -792,6 +824,7 @@ initial begin
   end else begin
     test_line_rate();
     test_set_chain();
+    test_launch_spacing();
     test_basic();
     test_gap_drop();
     test_one_entry();
