@@ -1474,6 +1474,34 @@ own checks.
        others take 22 to 40 bytes on the wire. Every frame must be counted
        under some reason at its link, and the test reports the frames that
        are counted under none and any receive error other than ``RUNT``.
+   * - ``lower_chain_stopped``
+     - Lower classes through chains of time sets with the schedule stopped
+       and ``CYCLE_LEN`` at its reset value. Every XGMII port receives
+       frames of 60 to 64 bytes, each starting 20 to 40 bytes after the
+       terminate ahead of it (about 70 % of line rate), half of them chosen
+       at random as sync frames (EtherType 0x88B5, type 0x01) and the others
+       ordinary, all in a BE0 stream to the next port. 500 ns after the
+       load begins ``TIME_SET_LO`` is written once and ``TIME_SET_HI`` 3,000
+       times, one performed every two core cycles, every set giving the time
+       1 ms ahead of that at the first. 8 us after the last write a second
+       chain of 2,041 sets gives a time 5 us back, and the load runs on for
+       8 us. No frame may be refused under any reason, and every frame must
+       be forwarded once and intact to the next port. Each copy must start
+       at most 2 us after its frame, the sum of the conversion, placement,
+       admission, egress backlog and fetch latency bounds with room for a
+       few frames of its own link. Over the middle half of each chain every egress port must
+       start the copies of all frames that its link started in that half up
+       to 2 us before its end. Every sync frame must leave whole, with its
+       correction field raised by the time between its starts on the two
+       wires to within 6.4 ns, and ``LATE_LAUNCH`` and ``SYNC_LATE`` must read
+       zero on every port.
+   * - ``lower_chain_stopped_buffer``
+     - As ``lower_chain_stopped``, with ordinary BE frames alone, each
+       starting 12 to 16 bytes after the terminate ahead of it, and chains
+       of 2,875 and 1,450 sets (10 and 5 us). The BE0 share of every link is
+       4 reserved cells with a shared threshold of 60, twice the frames that
+       a link can start within the latency bound, so no frame may be refused
+       as ``BUFFER`` while lower classes run at line rate.
 
 Unit testbenches and proofs
 ---------------------------

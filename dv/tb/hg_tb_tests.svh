@@ -2401,6 +2401,10 @@ class hg_test_runner;
         hg_sync_rate_tests rates = new(tests);
         rates.run(name);
       end
+      "lower_chain_stopped", "lower_chain_stopped_buffer": begin
+        hg_lower_chain_tests chains = new(tests);
+        chains.run(name);
+      end
       default: tb_error($sformatf("unknown test %s", name));
     endcase
     report(name, tests);

@@ -72,6 +72,9 @@ class hg_frame;
   int                 force_lane     = -1;
   realtime            not_before;
 
+  // bytes from the terminate of the frame ahead to this start, rounded up to lane 0 or 4
+  int                 gap_bytes      = -1;
+
   // bytes between the SFD and the terminate, FCS included, when cut short
   int                 wire_length    = -1;
 

@@ -49,6 +49,10 @@ class hg_xgmii_driver;
       if (start % 4 != 0)
         tb_error($sformatf("port %0d: a restart falls on lane %0d, not on lane 0 or 4", port,
                            start % 8));
+    end else if (had_frame && frame.gap_bytes >= 0) begin
+      start = (terminate_position + frame.gap_bytes + 3) / 4 * 4;
+      if (start < next_free) start = (next_free + 3) / 4 * 4;
+      deficit = 0;
     end else if (had_frame && least_gaps) begin
       start = (terminate_position + 8) / 4 * 4;
       if (start < next_free) start = (next_free + 3) / 4 * 4;
