@@ -1474,6 +1474,32 @@ own checks.
        others take 22 to 40 bytes on the wire. Every frame must be counted
        under some reason at its link, and the test reports the frames that
        are counted under none and any receive error other than ``RUNT``.
+   * - ``sync_launch_backlog``
+     - Lower-class sync frames at their projected spacing, with ``CYCLE_LEN``
+       at its reset value and the schedule started on empty tables in both
+       banks. Every XGMII port sends sync frames at the smallest gap for
+       the next port's BE stream, three in four of 68, 88, 108, 73, 93 or
+       113 bytes and the others of 60 to 64 bytes. The links are faster
+       than an egress port sends, so every egress port stays backlogged and
+       each sync frame gets the launch time W(len) + G after the one ahead
+       of it. After 68, 88 and 108 bytes that is 3 bytes later than the
+       earliest start the gap rules allow, and after 73, 93 and 113 bytes
+       it is the wire time with a 15-byte gap. The load runs in 12 stretches
+       of about 5 us, each ended by a ``TIME_SET`` that leaves synchronized
+       and continuous time with different fractions, and pauses for 2.5 us
+       after each set. Two rounds follow, each with 60 to 64-byte frames at
+       gaps of about 20 to 40 bytes, half of them sync frames, and a chain
+       of one ``TIME_SET_LO`` and 622 ``TIME_SET_HI`` writes of one value,
+       one every two core cycles, from 500 ns after the load starts, and
+       the same chain 8 us after its last write. No frame may be counted as
+       ``LATE_LAUNCH``, ``SYNC_LATE`` or ``BUFFER``, every frame must leave
+       its egress port once and every sync frame whole, and the residence
+       time in each correction must be within 11.6 ns (the arrival error of
+       XGMII receive and the start error of a TT frame) of the time between
+       the start characters on the two links. At least 1,000 pairs of sync
+       frames must leave at their projected spacing, and every counter is
+       compared with the model. A cut sync frame is reported with the
+       length and start of the frame ahead of it.
 
 Unit testbenches and proofs
 ---------------------------

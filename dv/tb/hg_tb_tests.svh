@@ -2401,6 +2401,10 @@ class hg_test_runner;
         hg_sync_rate_tests rates = new(tests);
         rates.run(name);
       end
+      "sync_launch_backlog": begin
+        hg_sync_launch_tests launches = new(tests);
+        launches.run(name);
+      end
       default: tb_error($sformatf("unknown test %s", name));
     endcase
     report(name, tests);
