@@ -40,6 +40,7 @@ package hg_tb_pkg;
   typedef class hg_recv_chain_tests;
   typedef class hg_sync_rate_tests;
   typedef class hg_lower_chain_tests;
+  typedef class hg_sync_launch_tests;
   `include "hg_tb_tests.svh"
   `include "hg_tb_underrun.svh"
   `include "hg_tb_mgmt_cases.svh"
@@ -73,4 +74,5 @@ package hg_tb_pkg;
   `include "hg_tb_recv_chain_tests.svh"
   `include "hg_tb_sync_rate_tests.svh"
   `include "hg_tb_lower_chain_tests.svh"
+  `include "hg_tb_sync_launch_tests.svh"
 endpackage

@@ -2405,6 +2405,10 @@ class hg_test_runner;
         hg_lower_chain_tests chains = new(tests);
         chains.run(name);
       end
+      "sync_launch_backlog": begin
+        hg_sync_launch_tests launches = new(tests);
+        launches.run(name);
+      end
       default: tb_error($sformatf("unknown test %s", name));
     endcase
     report(name, tests);
