@@ -1466,15 +1466,37 @@ own checks.
      - As ``sync_frames_chain``, with each frame chosen at random as a
        sync-type frame or an ordinary BE frame of 60 bytes.
    * - ``runt_chain_probe``
-     - A probe outside the line-rate rule, which covers frames of 64 bytes
-       and more. Every XGMII port receives runts with 5-byte gaps from
-       1,000 ns into a cycle to the last set of one chain as in
-       ``sync_frames_chain``, then BE frames of 64 to 68 wire bytes for
-       20 us. One runt in eight ends 0 to 4 bytes after its SFD, and the
-       others take 22 to 40 bytes on the wire. Every frame must be counted
-       under some reason at its link, and the test reports the frames that
-       are counted under none and any receive error other than ``RUNT``.
-
+     - Runts through one chain of sets with the schedule running. Every
+       XGMII port receives runts with 5-byte gaps from 1,000 ns into a cycle
+       to the last set of one chain as in ``sync_frames_chain``, then BE
+       frames of 64 to 68 wire bytes for 20 us. One runt in eight ends 0 to 4
+       bytes after its SFD, and the others take 22 to 40 bytes on the wire.
+       Every frame must be received. On each port ``RUNT`` must count every
+       runt sent, with its stored length as bytes (zero for those that end 0
+       to 4 bytes after the SFD), ``FORWARDED`` every other frame, and no
+       other reason any frame. Every forwarded frame must leave on its port,
+       and every counter is compared with the model.
+   * - ``runt_chain_sets``
+     - Runts at the smallest gap through chains of time sets and of
+       ``CYCLE_LEN`` writes, with synchronization off, the schedule stopped
+       and one BE stream, VLAN 1, routed to the host. In each round every
+       XGMII port receives frames in random order, each start 5 bytes after
+       the terminate where lanes 0 and 4 allow it: half of them end 0 to 4
+       bytes after the SFD, 45 % are runts of 18 to 44 wire bytes with a
+       good FCS and 5 % are 64-byte frames of the stream. The writes start
+       500 ns after the traffic, one performed every 2 core cycles, and the
+       traffic goes on for 3 us after the last write. The first round has no
+       writes. Six rounds write ``TIME_SET_LO`` once with a time 1 ms ahead
+       and then ``TIME_SET_HI`` with the same value, 900 times in the first
+       and 300 to 900 times at random in the others. Three rounds write ``CYCLE_LEN`` 300 to 900
+       times, 999,000 and 1,000,000 ns in turn, ending with 1,000,000 ns. No
+       frame may be lost. On each port ``RUNT`` must count every runt and
+       every frame that ends 0 to 4 bytes after its SFD, with the stored
+       length as bytes, ``FORWARDED`` every good frame, and no other reason
+       any frame. Every good frame must leave the host output once, whole,
+       with its ingress port and stream, and nothing may leave a MAC port.
+       The stream counts the good frames as accepted and the runts as
+       dropped. Every counter is then compared with the model.
 Unit testbenches and proofs
 ---------------------------
 

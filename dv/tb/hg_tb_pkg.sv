@@ -39,6 +39,7 @@ package hg_tb_pkg;
   typedef class hg_set_chain_tests;
   typedef class hg_recv_chain_tests;
   typedef class hg_sync_rate_tests;
+  typedef class hg_runt_chain_tests;
   `include "hg_tb_tests.svh"
   `include "hg_tb_underrun.svh"
   `include "hg_tb_mgmt_cases.svh"
@@ -71,4 +72,5 @@ package hg_tb_pkg;
   `include "hg_tb_set_chain_tests.svh"
   `include "hg_tb_recv_chain_tests.svh"
   `include "hg_tb_sync_rate_tests.svh"
+  `include "hg_tb_runt_chain_tests.svh"
 endpackage

@@ -115,6 +115,7 @@ class hg_burst_feed;
   int unsigned           sync_sent;
   bit                    runts;
   int unsigned           runts_sent;
+  longint unsigned       runt_bytes;
 
   function new(hg_env environment, int port_index);
     env    = environment;
@@ -173,7 +174,9 @@ class hg_burst_feed;
         frame.wire_length = $urandom_range(4);
         return frame;
       end
-      return env.make_frame(be_mac, port, 18 + $urandom_range(18));
+      frame = env.make_frame(be_mac, port, 18 + $urandom_range(18));
+      runt_bytes += frame.data.size();
+      return frame;
     end
     if (sync_percent > 0 && $urandom_range(99) < sync_percent) begin
       sync_sent++;

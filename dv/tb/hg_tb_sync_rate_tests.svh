@@ -185,8 +185,9 @@ class hg_sync_rate_tests extends hg_recv_chain_tests;
     tests.results = rate_text(receive_errors, receive_text);
   endtask
 
-  // Runts through a chain, then 60 to 64-byte frames. Every frame sent must be counted
-  // under some reason at its link, and the count of those that are not is reported.
+  // Runts through a chain, then 60 to 64-byte frames. Every frame of a link is counted
+  // once at that link: the runts, empty ones included, as RUNT with their stored bytes and
+  // the others as FORWARDED, and nothing under another reason.
   task run_runt_probe();
     int streams[$];
     longint cycle;
@@ -206,16 +207,27 @@ class hg_sync_rate_tests extends hg_recv_chain_tests;
     receive_losses(receive_errors, receive_text);
     counted(totals);
     for (int port = 0; port < MacPorts; port++) begin
-      hg_counter_t counter;
-      env.api.read_counter(0, 16 * port + ReasonRunt, counter);
-      runts_counted += longint'(counter.frames);
-    end
-    foreach (totals[port]) begin
-      longint missing = longint'(burst_feeds[port].be_sent) - totals[port];
+      hg_counter_t runt;
+      hg_counter_t forwarded;
+      longint sent = longint'(burst_feeds[port].be_sent);
+      longint runts = longint'(burst_feeds[port].runts_sent);
+      longint missing = sent - totals[port];
+      env.api.read_counter(0, 16 * port + ReasonRunt, runt);
+      env.api.read_counter(0, 16 * port + ReasonForwarded, forwarded);
+      runts_counted += longint'(runt.frames);
+      if (runt.frames != runts || runt.bytes != burst_feeds[port].runt_bytes)
+        tb_error($sformatf("port %0d: RUNT counts %0d frames %0d bytes, the link sent %0d runts of %0d bytes",
+                           port, runt.frames, runt.bytes, runts, burst_feeds[port].runt_bytes));
+      if (longint'(forwarded.frames) != sent - runts)
+        tb_error($sformatf("port %0d: FORWARDED counts %0d frames, the link sent %0d frames of 60 to 64 bytes",
+                           port, forwarded.frames, sent - runts));
+      if (missing != 0)
+        tb_error($sformatf("port %0d: %0d frames sent, %0d counted", port, sent, totals[port]));
       uncounted += missing;
       ports_text = {ports_text, $sformatf("%s%0d", port == 0 ? "" : " ", missing)};
     end
-    if (uncounted != 0) tb_error($sformatf("%0d frames of the links counted nowhere", uncounted));
+    if (lost_frames() != 0)
+      tb_error($sformatf("%0d frames of the links expected forwarded never left", lost_frames()));
     tests.results = $sformatf(
         {
           "%0d chain of %0d writes, %0d core cycles apart, %.0f ns; %0d runts of 0 to 40 wire ",

@@ -2401,6 +2401,10 @@ class hg_test_runner;
         hg_sync_rate_tests rates = new(tests);
         rates.run(name);
       end
+      "runt_chain_sets": begin
+        hg_runt_chain_tests runts = new(tests);
+        runts.run(name);
+      end
       default: tb_error($sformatf("unknown test %s", name));
     endcase
     report(name, tests);
