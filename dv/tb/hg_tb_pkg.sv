@@ -41,6 +41,7 @@ package hg_tb_pkg;
   typedef class hg_sync_rate_tests;
   typedef class hg_lower_chain_tests;
   typedef class hg_sync_launch_tests;
+  typedef class hg_runt_chain_tests;
   `include "hg_tb_tests.svh"
   `include "hg_tb_underrun.svh"
   `include "hg_tb_mgmt_cases.svh"
@@ -75,4 +76,5 @@ package hg_tb_pkg;
   `include "hg_tb_sync_rate_tests.svh"
   `include "hg_tb_lower_chain_tests.svh"
   `include "hg_tb_sync_launch_tests.svh"
+  `include "hg_tb_runt_chain_tests.svh"
 endpackage

@@ -2409,6 +2409,10 @@ class hg_test_runner;
         hg_sync_launch_tests launches = new(tests);
         launches.run(name);
       end
+      "runt_chain_sets": begin
+        hg_runt_chain_tests runts = new(tests);
+        runts.run(name);
+      end
       default: tb_error($sformatf("unknown test %s", name));
     endcase
     report(name, tests);
