@@ -1466,14 +1466,16 @@ own checks.
      - As ``sync_frames_chain``, with each frame chosen at random as a
        sync-type frame or an ordinary BE frame of 60 bytes.
    * - ``runt_chain_probe``
-     - A probe outside the line-rate rule, which covers frames of 64 bytes
-       and more. Every XGMII port receives runts with 5-byte gaps from
-       1,000 ns into a cycle to the last set of one chain as in
-       ``sync_frames_chain``, then BE frames of 64 to 68 wire bytes for
-       20 us. One runt in eight ends 0 to 4 bytes after its SFD, and the
-       others take 22 to 40 bytes on the wire. Every frame must be counted
-       under some reason at its link, and the test reports the frames that
-       are counted under none and any receive error other than ``RUNT``.
+     - Runts through one chain of sets with the schedule running. Every
+       XGMII port receives runts with 5-byte gaps from 1,000 ns into a cycle
+       to the last set of one chain as in ``sync_frames_chain``, then BE
+       frames of 64 to 68 wire bytes for 20 us. One runt in eight ends 0 to 4
+       bytes after its SFD, and the others take 22 to 40 bytes on the wire.
+       Every frame must be received. On each port ``RUNT`` must count every
+       runt sent, with its stored length as bytes (zero for those that end 0
+       to 4 bytes after the SFD), ``FORWARDED`` every other frame, and no
+       other reason any frame. Every forwarded frame must leave on its port,
+       and every counter is compared with the model.
    * - ``lower_chain_stopped``
      - Lower classes through chains of time sets with the schedule stopped
        and ``CYCLE_LEN`` at its reset value. Every XGMII port receives
@@ -1528,17 +1530,6 @@ own checks.
        frames must leave at their projected spacing, and every counter is
        compared with the model. A cut sync frame is reported with the
        length and start of the frame ahead of it.
-
-     - Runts through one chain of sets with the schedule running. Every
-       XGMII port receives runts with 5-byte gaps from 1,000 ns into a cycle
-       to the last set of one chain as in ``sync_frames_chain``, then BE
-       frames of 64 to 68 wire bytes for 20 us. One runt in eight ends 0 to 4
-       bytes after its SFD, and the others take 22 to 40 bytes on the wire.
-       Every frame must be received. On each port ``RUNT`` must count every
-       runt sent, with its stored length as bytes (zero for those that end 0
-       to 4 bytes after the SFD), ``FORWARDED`` every other frame, and no
-       other reason any frame. Every forwarded frame must leave on its port,
-       and every counter is compared with the model.
    * - ``runt_chain_sets``
      - Runts at the smallest gap through chains of time sets and of
        ``CYCLE_LEN`` writes, with synchronization off, the schedule stopped
