@@ -214,10 +214,7 @@ the terminate character (0xFD). The last four bytes before it are the FCS.
 Every frame whose start character follows the previous terminate by at least
 5 bytes, the smallest gap that IEEE 802.3 lets a receiver see, is received. A
 start that follows a terminate more closely can be lost without being
-counted. While frames are placed in their cluster cycles by division after a
-step, a set or a cycle length change, the rule covers frames of 64 bytes and
-more, and a long run of shorter frames can fill the receive FIFO (see Steps,
-sets and cycle length changes under Time-triggered dispatch).
+counted.
 
 .. list-table:: Receive errors
    :header-rows: 1
@@ -325,9 +322,7 @@ padded frame's key is looked up. ``tuser[0]`` on the ``tlast`` beat marks the
 frame bad. It is then dropped and counted as ``CODE``. Other ``tuser`` bits are
 ignored. ``tready`` is low while the core is in reset or initializing and may
 be low at any time for back-pressure. The host input sustains one beat per
-core cycle with 60-byte frames, except while its frames are placed in their
-cluster cycles by division after a step, a set or a cycle length change (see
-Steps, sets and cycle length changes under Time-triggered dispatch).
+core cycle with 60-byte frames.
 
 A beat has a ``tkeep`` error when it is not the last beat and ``tkeep`` is not
 0xFF, or when it is the last beat and ``tkeep`` is zero or not of the form

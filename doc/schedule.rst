@@ -283,25 +283,24 @@ and whose conversion ends 1 or 2 core cycles after the write is still divided
 by the previous length, and after a write from 0 it is placed at cycle 0, ns 0.
 
 Each ingress port places its frames in start order. A frame converted on an
-invalid position is placed 66 core cycles after its conversion, in one of three
+invalid position is placed 24 core cycles after its conversion, in one of four
 divider lanes. A frame converted on a valid position is placed in the core cycle
 after its conversion, or in the core cycle after the frame ahead of it if that
-one is placed later. No frame is placed more than 66 core cycles after its
+one is placed later. No frame is placed more than 24 core cycles after its
 conversion. Its lookup and its end record go on only once it is placed, and
 nothing in the switch waits for the time base's position to become valid again.
 
-A port starts a frame only while one of its three lookup request entries is
-free. The entry is taken at the frame's header and freed at its lookup, about
-78 core cycles after the start word when the frame is divided, and each entry
-has a divider lane of its own. While its frames are divided, a port therefore
-takes at most three frames per 78 core cycles (135.7 ns). A link receives frames
-of 64 bytes and more at line rate through any sequence of steps, sets and length
-changes, because at the smallest gap they follow each other 64 ns apart. Runts
-at the smallest gap can arrive faster, so a long run of them during a chain of
-steps, sets or length writes can fill the receive FIFO, which then cuts
-frames (``TRUNCATED``) or drops them (``RX_DROPPED``). The host input is held back
-through ``tready`` to the same three frames per 78 core cycles while its frames
-are divided.
+A port starts a frame only while one of its five lookup request entries is
+free. The entry is taken at the frame's header and freed in the core cycle
+after its lookup. When the frame is divided and no other port's lookup is
+served first, the lookup is made 34 core cycles after the start word. A frame
+whose start word leaves the receive FIFO while the position is invalid also
+needs a divider lane, so it starts only while fewer than four such frames
+started in the 23 core cycles before. While its frames are divided, a port
+therefore takes five frames per 35 core cycles (60.9 ns). This is faster than a
+link delivers frames at the smallest gap, one per 16 bytes (12.8 ns) with runts
+and frames that end within their FCS included, and faster than the host input
+delivers 60-byte frames at one beat per core cycle.
 
 Stopped and unsynchronized operation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -416,12 +415,10 @@ and the BE rate bucket, and it is stored with the frame. It is the bank of the
 cluster cycle of the frame's arrival time (its admission cycle). The ingress
 port converts the frame's start stamp at most 0.5 us after the arrival, and
 about 45 ns after it when the frames ahead of it on the link are of 64 bytes and
-more, through any sequence of steps, sets and length changes. A frame that
-waits in the receive FIFO behind a long run of runts while arrivals are divided
-is the exception, and it can be converted up to about 3 us after its arrival.
-The port places the frame at most 66 core cycles after the conversion (see
-Steps, sets and cycle length changes) and decides the epoch from the epoch
-state of the core cycle in which the frame is placed. A frame can therefore
+more, through any sequence of steps, sets and length changes. The port places
+the frame at most 24 core cycles after the conversion (see Steps, sets and
+cycle length changes) and decides the epoch from the epoch state of the core
+cycle in which the frame is placed. A frame can therefore
 take a different bank from the one its cycle had at its arrival only if the
 retire interval ends, a pending commit is aborted or the schedule is stopped
 between its arrival and its placement. The state keeps the bank of every cycle unchanged from the

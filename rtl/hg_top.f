@@ -19,6 +19,7 @@ ${HG_ROOT}/rtl/mac/hg_mac_tx.sv
 ${HG_ROOT}/rtl/mac/hg_mac.sv
 ${HG_ROOT}/rtl/time/hg_launch_to_tx.sv
 ${HG_ROOT}/rtl/time/hg_stamp_to_time.sv
+${HG_ROOT}/rtl/time/hg_arrival_divider.sv
 ${HG_ROOT}/rtl/time/hg_arrival_cycle.sv
 ${HG_ROOT}/rtl/time/hg_cycle_divider.sv
 ${HG_ROOT}/rtl/time/hg_time_bridge.sv

@@ -5,7 +5,8 @@ module hg_ingress_lookup
     parameter hg_port_t    PORT     = '0,
     parameter bit          IS_HOST  = 1'b0,
     parameter int unsigned FRAMES   = 8,
-    parameter int unsigned REQUESTS = 2
+    parameter int unsigned REQUESTS = 2,
+    parameter int unsigned LANES    = 2
 ) (
     input logic clk_i,
     // disable iff in the assertions samples the reset as a plain signal
@@ -17,9 +18,10 @@ module hg_ingress_lookup
     input hg_obs_t     rx_obs_i,
     input hg_epoch_t   epoch_i,
 
-    input logic           start_i,
-    input hg_stamp_t      stamp_i,
-    input hg_host_stamp_t host_stamp_i,
+    input  logic           start_i,
+    input  hg_stamp_t      stamp_i,
+    input  hg_host_stamp_t host_stamp_i,
+    output logic           lane_room_o,
 
     input  logic                request_i,
     input  hg_ingress_request_t request_data_i,
@@ -85,15 +87,18 @@ module hg_ingress_lookup
 
   // cycle position of each arrival, released in start order
   hg_arrival_cycle #(
-      .LANES(REQUESTS)
+      .LANES   (LANES),
+      .ARRIVALS(REQUESTS)
   ) u_place (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .cycle_len_ns_i(timebus_i.cycle_len_ns),
-      .valid_i       (converted_valid),
-      .arrival_i     (converted),
-      .valid_o       (arrival_valid),
-      .arrival_o     (arrival)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cycle_len_ns_i (timebus_i.cycle_len_ns),
+      .invalid_start_i(start_i && !timebus_i.cycle_valid),
+      .lane_room_o    (lane_room_o),
+      .valid_i        (converted_valid),
+      .arrival_i      (converted),
+      .valid_o        (arrival_valid),
+      .arrival_o      (arrival)
   );
 
   // bank of the arrival cycle
@@ -128,7 +133,10 @@ module hg_ingress_lookup
   // lookup requests, each sent with the bank of its frame
   hg_ingress_request_t                       request_head;
   logic                                      requests_empty;
+  logic                                      bank_choice;
+  logic                                      bank_push;
   logic                                      lookup_banks_empty;
+  logic                                      queued_bank;
   logic                                      lookup_bank;
   logic                                      lookup_taken;
   logic                [REQUEST_COUNT_W-1:0] requests_q;
@@ -146,20 +154,26 @@ module hg_ingress_lookup
       .empty_o(requests_empty)
   );
 
+  // A bank chosen while none waits goes out in the same cycle, which takes a
+  // cycle off every lookup request entry's turn.
+  assign bank_choice = choose_bank(bank_terms_q);
+  assign bank_push   = bank_valid_q && !(lookup_banks_empty && lookup_taken);
+
   hg_ingress_fifo #(
       .WIDTH(1),
       .DEPTH(FRAMES)
   ) u_lookup_banks (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .push_i (bank_valid_q),
-      .data_i (choose_bank(bank_terms_q)),
-      .pop_i  (lookup_taken),
-      .data_o (lookup_bank),
+      .push_i (bank_push),
+      .data_i (bank_choice),
+      .pop_i  (lookup_taken && !lookup_banks_empty),
+      .data_o (queued_bank),
       .empty_o(lookup_banks_empty)
   );
 
-  assign lookup_valid_o = !requests_empty && !lookup_banks_empty;
+  assign lookup_bank    = lookup_banks_empty ? bank_choice : queued_bank;
+  assign lookup_valid_o = !requests_empty && (!lookup_banks_empty || bank_valid_q);
   assign lookup_taken   = lookup_valid_o && lookup_ready_i;
 
   always_comb begin

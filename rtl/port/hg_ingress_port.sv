@@ -49,15 +49,23 @@ module hg_ingress_port
 
   // Frames in flight, from the start word to the end record. Every per-frame
   // queue holds this many entries, so none of them needs its own flow control.
-  // The host sends a 60-byte frame every eight cycles and needs the deeper set.
+  // A divided link frame retires about 44 cycles after its start word, or 52
+  // when it is stored, and at the smallest gap such frames come at least 7.36
+  // and 11 cycles apart, so eight keep up with a link. The host sends a 60-byte
+  // frame every eight cycles and needs the deeper set.
   localparam int unsigned FRAMES = IS_HOST ? 16 : 8;
   localparam int unsigned FRAME_COUNT_W = $clog2(FRAMES + 1);
-  // Lookup requests wait for the bank of their arrival cycle, which is known
-  // about 12 cycles after the start word, or 77 when the arrival is divided.
-  // Three entries keep a link at line rate in either case and the host at one
-  // frame every eight cycles while the arbiter serves other ports. The
-  // placement has a divider lane per entry.
-  localparam int unsigned REQUESTS = 3;
+  // Lookup requests wait for the bank of their arrival cycle, which goes out
+  // 11 cycles after the start word, or 34 when the arrival is divided, and an
+  // entry is free again in the next cycle. Five entries then take a frame
+  // every 7 cycles, where a link at the smallest gap delivers one every 7.36
+  // (16 bytes) and the host one every 8, which leaves a little time for the
+  // lookups of other ports.
+  localparam int unsigned REQUESTS = 5;
+  // A divided arrival holds its divider lane for 23 cycles, and a frame that
+  // may be divided starts only with a lane free for it, so four lanes take such
+  // frames every 5.75 cycles and never hold back the request entries.
+  localparam int unsigned LANES = 4;
   localparam int unsigned WORD_COUNT_W = 12;
   localparam int unsigned STAGING_W = $clog2(STAGING_BEATS);
   localparam int unsigned OCCUPANCY_W = STAGING_W + 1;
@@ -76,10 +84,12 @@ module hg_ingress_port
   logic [FRAME_COUNT_W-1:0] frames_q;
   logic [FRAME_COUNT_W-1:0] frames_next;
   logic                     frame_room;
+  logic                     lane_room;
   logic                     sync_slots_full;
 
+  // a frame that may be divided also needs a lane for its conversion
   assign staging_room = 32'(occupancy) < STAGING_BEATS;
-  assign frame_room   = 32'(frames_q) < FRAMES;
+  assign frame_room   = 32'(frames_q) < FRAMES && lane_room;
 
   // input words, staged beats and lookup requests
   logic                                   start;
@@ -134,7 +144,8 @@ module hg_ingress_port
       .PORT    (PORT),
       .IS_HOST (IS_HOST),
       .FRAMES  (FRAMES),
-      .REQUESTS(REQUESTS)
+      .REQUESTS(REQUESTS),
+      .LANES   (LANES)
   ) u_lookup (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -144,6 +155,7 @@ module hg_ingress_port
       .start_i        (start),
       .stamp_i        (in_word_i.stamp),
       .host_stamp_i   (host_stamp_i),
+      .lane_room_o    (lane_room),
       .request_i      (request),
       .request_data_i (request_data),
       .request_room_o (request_room),

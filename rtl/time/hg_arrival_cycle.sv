@@ -1,7 +1,8 @@
 module hg_arrival_cycle
   import hg_pkg::*;
 #(
-    parameter int unsigned LANES = 3
+    parameter int unsigned LANES    = 3,
+    parameter int unsigned ARRIVALS = 3
 ) (
     input logic clk_i,
     // disable iff in the assertions samples the reset as a plain signal
@@ -10,6 +11,9 @@ module hg_arrival_cycle
     /* verilator lint_on SYNCASYNCNET */
 
     input hg_cycle_ns_t cycle_len_ns_i,
+
+    input  logic invalid_start_i,
+    output logic lane_room_o,
 
     input logic        valid_i,
     input hg_arrival_t arrival_i,
@@ -20,10 +24,13 @@ module hg_arrival_cycle
 
   `include "hg_assert.svh"
 
-  // A lane is taken for 66 core cycles per arrival. The ingress port starts a
-  // frame only with a free lookup request entry and frees the entry after the
-  // placement, so with a lane per entry every conversion finds a free lane,
-  // and no more frames than lanes wait in the queue.
+  // A lane is taken for 23 core cycles from the conversion that starts it, and
+  // a conversion follows its start word by a fixed latency. The ingress port
+  // starts a frame on an invalid position only while fewer than LANES such
+  // frames started in the 23 cycles before, so every conversion finds a free
+  // lane. The port holds at most ARRIVALS frames between their start and their
+  // lookup, and the queue has room for all of them.
+  localparam int unsigned TAKEN_CYCLES = 23;
   localparam int unsigned LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
   localparam int unsigned COUNT_W = $clog2(LANES + 1);
 
@@ -32,6 +39,23 @@ module hg_arrival_cycle
   function automatic lane_t next_lane(lane_t lane);
     return (32'(lane) == LANES - 1) ? '0 : lane + 1'b1;
   endfunction
+
+  // lane room for the next start
+  logic [TAKEN_CYCLES-1:0] recent_starts_q;
+  logic [     COUNT_W-1:0] recent_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      recent_starts_q <= '0;
+      recent_count_q  <= '0;
+    end else begin
+      recent_starts_q <= {recent_starts_q[TAKEN_CYCLES-2:0], invalid_start_i};
+      recent_count_q  <= recent_count_q + COUNT_W'(invalid_start_i)
+                         - COUNT_W'(recent_starts_q[TAKEN_CYCLES-1]);
+    end
+  end
+
+  assign lane_room_o = 32'(recent_count_q) < LANES;
 
   // An arrival converted on a valid position keeps it. Any other is placed by
   // dividing its time by the cycle length, or at cycle 0 while the length is 0.
@@ -57,7 +81,7 @@ module hg_arrival_cycle
 
   hg_ingress_fifo #(
       .WIDTH($bits(hg_arrival_t)),
-      .DEPTH(LANES)
+      .DEPTH(ARRIVALS)
   ) u_queue (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -93,7 +117,7 @@ module hg_arrival_cycle
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     assign lane_start[lane] = start && start_lane_q == lane_t'(lane);
 
-    hg_cycle_divider u_divider (
+    hg_arrival_divider u_divider (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .start_i    (lane_start[lane]),
@@ -124,6 +148,8 @@ module hg_arrival_cycle
 
     `HG_ASSERT_IMPLIES(a_lane_free_at_start, clk_i, rst_ni, lane_start[lane], !lane_busy_q[lane])
     `HG_ASSERT_IMPLIES(a_result_only_busy, clk_i, rst_ni, lane_done[lane], lane_busy_q[lane])
+    `HG_ASSERT_IMPLIES(a_released_when_done, clk_i, rst_ni, lane_done[lane],
+                       lane_release && release_lane_q == lane_t'(lane))
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -202,6 +228,9 @@ module hg_arrival_cycle
       released_length_q <= lane_length_q[release_lane_q];
     end
   end
+
+  `HG_ASSERT_IMPLIES(a_start_with_lane, clk_i, rst_ni, invalid_start_i, lane_room_o)
+  `HG_INVARIANT(a_recent_bounded, clk_i, rst_ni, 32'(recent_count_q) <= LANES)
 
   // every unplaced arrival is in a lane, the oldest in the release lane
   `HG_ASSERT_IMPLIES(a_lane_at_conversion, clk_i, rst_ni, start, lane_free)
