@@ -77,6 +77,8 @@ module hg_queue_port
   hg_cell_t                  fetch_handle_q;
   hg_queue_t                 decode_queue_q;
   hg_cell_t                  decode_handle_q;
+  logic      [HG_QUEUES-1:0] fetch_hot;
+  logic      [HG_QUEUES-1:0] fill_q;
 
   logic      [   CODE_W-1:0] read_code;
   logic                      decode_valid;
@@ -115,7 +117,7 @@ module hg_queue_port
 
       pop    = deq_valid_i && (deq_queue_i == hg_queue_t'(queue));
       push   = enq_valid_i && (enq_queue_i == hg_queue_t'(queue));
-      fill   = decode_valid && (decode_queue_q == hg_queue_t'(queue));
+      fill   = fill_q[queue];
       lost   = fill && decode_uncorrectable;
 
       // a push that becomes the head needs no link word
@@ -223,11 +225,21 @@ module hg_queue_port
       .uncorrectable_o(decode_uncorrectable)
   );
 
+  // The queue of the word in decode is decoded a cycle early, so that the
+  // fill and discard selects come straight from flops.
+  always_comb begin
+    for (int unsigned queue = 0; queue < HG_QUEUES; queue++) begin
+      fetch_hot[queue] = (fetch_queue_q == hg_queue_t'(queue));
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fetch_valid_q <= 1'b0;
+      fill_q        <= '0;
     end else begin
       fetch_valid_q <= read_valid;
+      fill_q        <= fetch_hot & {HG_QUEUES{fetch_valid_q}};
     end
   end
 
@@ -274,20 +286,43 @@ module hg_queue_port
   end
 
   // charge of discarded frames waiting to be returned
-  count_t    [HG_QUEUES-1:0][HG_PORTS-1:0] pending_q;
-  count_t    [HG_QUEUES-1:0][HG_PORTS-1:0] pending_d;
-  logic      [HG_QUEUES-1:0][HG_PORTS-1:0] pending_set_q;
-  logic      [HG_QUEUES-1:0][HG_PORTS-1:0] pending_set_d;
-  logic                                    lost_any;
-  hg_queue_t                               lost_queue;
-  count_t    [ HG_PORTS-1:0]               lost_cells;
+  count_t [HG_QUEUES-1:0][ HG_PORTS-1:0] pending_q;
+  count_t [HG_QUEUES-1:0][ HG_PORTS-1:0] pending_d;
+  logic   [HG_QUEUES-1:0][ HG_PORTS-1:0] pending_set_q;
+  logic   [HG_QUEUES-1:0][ HG_PORTS-1:0] pending_set_d;
+  logic   [ HG_PORTS-1:0][HG_QUEUES-1:0] lost_hot_q;
+  logic                                  lost_any;
+  count_t [ HG_PORTS-1:0]                lost_held_cells;
+  logic   [ HG_PORTS-1:0]                lost_give;
+  count_t [ HG_PORTS-1:0]                lost_pending;
+  count_t [ HG_PORTS-1:0]                lost_cells;
+
+  // Every ingress port keeps its own copy of the discarded queue's select. A
+  // single select register fans out to all held and pending counts, which
+  // pre-placement buffering turns into a long buffer chain.
+  for (genvar port = 0; port < HG_PORTS; port++) begin : g_lost_select
+    hg_replica_reg #(
+        .WIDTH(HG_QUEUES)
+    ) u_select (
+        .clk_i (clk_i),
+        .en_i  (1'b1),
+        .data_i(fetch_hot),
+        .data_o(lost_hot_q[port])
+    );
+  end
 
   always_comb begin
-    lost_any   = |discarded;
-    lost_queue = decode_queue_q;
+    lost_any = |discarded;
     for (int unsigned port = 0; port < HG_PORTS; port++) begin
-      lost_cells[port] = held_q[lost_queue][port]
-                       + (give_q[lost_queue][port] ? give_cells_q : count_t'(0));
+      lost_held_cells[port] = '0;
+      lost_give[port]       = 1'b0;
+      lost_pending[port]    = '0;
+      for (int unsigned queue = 0; queue < HG_QUEUES; queue++) begin
+        lost_held_cells[port] |= held_q[queue][port] & {COUNT_W{lost_hot_q[port][queue]}};
+        lost_give[port] |= give_q[queue][port] & lost_hot_q[port][queue];
+        lost_pending[port] |= pending_q[queue][port] & {COUNT_W{lost_hot_q[port][queue]}};
+      end
+      lost_cells[port] = lost_held_cells[port] + (lost_give[port] ? give_cells_q : count_t'(0));
     end
   end
 
@@ -322,7 +357,7 @@ module hg_queue_port
 
   always_comb begin
     for (int unsigned port = 0; port < HG_PORTS; port++) begin
-      lost_sum[port] = pending_q[lost_queue][port] + lost_cells[port];
+      lost_sum[port] = lost_pending[port] + lost_cells[port];
     end
   end
 
@@ -343,16 +378,18 @@ module hg_queue_port
       pending_set_d[out_queue][out_port] = 1'b0;
     end
 
-    if (lost_any) begin
+    for (int unsigned queue = 0; queue < HG_QUEUES; queue++) begin
       for (int unsigned port = 0; port < HG_PORTS; port++) begin
-        held_d[lost_queue][port] = '0;
-        if (lost_cells[port] != '0) begin
-          if (out_load && out_queue == lost_queue && out_port == hg_port_t'(port)) begin
-            pending_d[lost_queue][port] = lost_cells[port];
-          end else begin
-            pending_d[lost_queue][port] = lost_sum[port];
+        if (lost_any && lost_hot_q[port][queue]) begin
+          held_d[queue][port] = '0;
+          if (lost_cells[port] != '0) begin
+            if (out_load && out_queue == hg_queue_t'(queue) && out_port == hg_port_t'(port)) begin
+              pending_d[queue][port] = lost_cells[port];
+            end else begin
+              pending_d[queue][port] = lost_sum[port];
+            end
+            pending_set_d[queue][port] = 1'b1;
           end
-          pending_set_d[lost_queue][port] = 1'b1;
         end
       end
     end
@@ -427,10 +464,19 @@ module hg_queue_port
                                        (lost_o))
 
   // charge invariants
-  `HG_INVARIANT(no_take_at_discard, clk_i, rst_ni, !(lost_any && take_q[lost_queue] != '0))
+  `HG_INVARIANT(no_take_at_discard, clk_i, rst_ni, !(lost_any && take_q[decode_queue_q] != '0))
   `HG_INVARIANT(one_give, clk_i, rst_ni, $onehot0(give_q))
   `HG_INVARIANT(one_take, clk_i, rst_ni, $onehot0(take_q))
   `HG_INVARIANT(out_not_empty, clk_i, rst_ni, !out_valid_q || out_q.cells != '0)
+
+  // early decodes
+  `HG_INVARIANT(fill_decoded, clk_i, rst_ni,
+                fill_q == (decode_valid ? HG_QUEUES'(1) << decode_queue_q : '0))
+
+  for (genvar port = 0; port < HG_PORTS; port++) begin : g_select_check
+    `HG_INVARIANT(lost_select_decoded, clk_i, rst_ni,
+                  lost_hot_q[port] == (HG_QUEUES'(1) << decode_queue_q))
+  end
 
   for (genvar queue = 0; queue < HG_QUEUES; queue++) begin : g_check
     logic pending;
