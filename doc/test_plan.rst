@@ -1497,6 +1497,20 @@ own checks.
        with its ingress port and stream, and nothing may leave a MAC port.
        The stream counts the good frames as accepted and the runts as
        dropped. Every counter is then compared with the model.
+   * - ``runt_chain_long``
+     - Frames that end within their FCS through one long chain of time sets,
+       with the settings and stream of ``runt_chain_sets``. XGMII ports 0, 3
+       and 6 receive frames at the smallest gap of ``runt_chain_sets``, 97 %
+       of them ending 0 to 4 bytes after the SFD and 3 % good 64-byte frames
+       of the stream, and the other ports receive one good 64-byte frame of
+       the stream every 300 to 700 ns. A first round of 3.5 us has no writes.
+       In the second, 500 ns after the traffic starts, ``TIME_SET_LO`` is
+       written once with a time 1 ms ahead and then ``TIME_SET_HI`` 12,000
+       times with the same value, one write performed every 2 core cycles
+       (41.7 us), and the traffic goes on for 3 us after the last write. Starts
+       on ports 0, 3 and 6 must come 16 ns apart or less on average. No frame
+       may be lost, and the checks of ``runt_chain_sets`` apply on every port,
+       so no ``TRUNCATED`` or ``RX_DROPPED`` may be counted.
 Unit testbenches and proofs
 ---------------------------
 

@@ -28,7 +28,7 @@ TESTS := forwarding registers buffer_exhaustion throughput_random throughput_mix
 	bank_after_set walker_far_set walker_far_sets set_chain_tt_frame set_chain_tt_frame_fast \
 	length_chain_tt_frame set_chain_commit length_chain_commit recv_chain_min_gap \
 	recv_chain_cycle_len recv_chain_end sync_frames_chain sync_frames_chain_mix \
-	runt_chain_probe runt_chain_sets
+	runt_chain_probe runt_chain_sets runt_chain_long
 
 # about 17 and 8 CPU minutes, so they run by make test-long and not by make test
 LONG_TESTS := throughput_random_long throughput_mix_long

@@ -3,6 +3,11 @@ localparam int RuntSetChains = 6;
 localparam int RuntLengthChains = 3;
 localparam int RuntChainMin = 300;
 localparam int RuntChainMax = 900;
+localparam int RuntLongSets = 12_000;
+localparam int RuntLongEmptyShare = 97;
+localparam int RuntLightPauseLowNs = 300;
+localparam int RuntLightPauseHighNs = 700;
+localparam real RuntLeastSpacingNs = 16.0;
 localparam real RuntLeadNs = 500.0;
 localparam real RuntTailNs = 3000.0;
 localparam real RuntRestNs = 2000.0;
@@ -28,6 +33,15 @@ class hg_runt_feed;
   int unsigned           goods;
   longint unsigned       runt_bytes;
   hg_frame               good_frames[int unsigned];
+  int                    rounds;
+
+  // frame mix in percent, the rest good frames
+  int                    empty_share = 50;
+  int                    runt_share  = 45;
+
+  // idle time after each frame of a lightly loaded link, none at the smallest gap
+  int                    pause_low_ns;
+  int                    pause_high_ns;
 
   function new(hg_env environment, int port_index);
     env = environment;
@@ -36,19 +50,19 @@ class hg_runt_feed;
     driver.least_gaps = 1'b1;
   endfunction
 
-  // Half of the frames end 0 to 4 bytes after the SFD, 45 % are runts of 18 to 44 wire
-  // bytes with a good FCS and 5 % are 64-byte frames of the stream. Runts shorter than the
-  // id field are cut from a longer frame.
+  // By default half of the frames end 0 to 4 bytes after the SFD, 45 % are runts of 18 to
+  // 44 wire bytes with a good FCS and 5 % are 64-byte frames of the stream. Runts shorter
+  // than the id field are cut from a longer frame.
   function hg_frame next_frame();
     int pick = $urandom_range(99);
     hg_frame frame;
-    if (pick < 50) begin
+    if (pick < empty_share) begin
       hg_bytes_t none;
       frame = new(none);
       frame.id = env.next_id++;
       frame.wire_length = $urandom_range(4);
       empties++;
-    end else if (pick < 95) begin
+    end else if (pick < empty_share + runt_share) begin
       int length = $urandom_range(40, 14);
       frame = env.make_frame(stream_mac(RuntStream), port, length);
       if (frame.data.size() > length) frame.data = frame.data[0:length-1];
@@ -64,10 +78,18 @@ class hg_runt_feed;
   endfunction
 
   // A few frames wait in the driver at every edge, so the link never idles for want of one.
+  // A lightly loaded link sends one frame after each pause. The round number ends a loop
+  // still in its pause when the next round has started.
   task run();
+    int round = ++rounds;
     running = 1'b1;
     run_starts.push_back(sent.size());
-    while (running) begin
+    while (running && round == rounds) begin
+      if (pause_high_ns > 0) begin
+        driver.send(next_frame());
+        #(real'($urandom_range(pause_high_ns, pause_low_ns)) * 1000.0);
+        continue;
+      end
       while (driver.pending.size() < 4) driver.send(next_frame());
       @(negedge driver.vif.clk);
     end
@@ -114,6 +136,7 @@ class hg_runt_chain_tests;
   task run(string name);
     case (name)
       "runt_chain_sets": run_chain_sets();
+      "runt_chain_long": run_chain_long();
       default: tb_error($sformatf("unknown runt chain test %s", name));
     endcase
   endtask
@@ -319,10 +342,29 @@ class hg_runt_chain_tests;
                          60 * goods, runts));
   endtask
 
-  // test
+  // Every frame is checked after the drain, by the counts and captures above and then by the
+  // model. The model judges the same frames and captures only afterwards, because one lost
+  // frame makes it reject every later frame of its queue.
+  task check_all(output string runt_text);
+    int mismatches;
+    env.drain(20000000.0);
+    check_links(runt_text);
+    check_host();
+    check_stream();
+
+    env.predicting = 1'b1;
+    foreach (feeds[port]) begin
+      hg_runt_feed feed = feeds[port];
+      foreach (feed.sent[i]) void'(env.model.predict(feed.sent[i], port));
+    end
+    foreach (env.captures[i]) env.model.on_egress(env.captures[i]);
+    env.api.check_counters('{RuntStream}, mismatches);
+    tests.check_link_errors();
+  endtask
+
+  // tests
 
   task run_chain_sets();
-    int mismatches;
     string runt_text;
     string set_text = "";
     string length_text = "";
@@ -342,22 +384,7 @@ class hg_runt_chain_tests;
     chain(RegTimeSetHi, 0);
     foreach (set_chains[i]) chain(RegTimeSetHi, set_chains[i]);
     foreach (length_chains[i]) chain(RegCycleLen, length_chains[i]);
-
-    env.drain(20000000.0);
-    check_links(runt_text);
-    check_host();
-    check_stream();
-
-    // The model judges the same frames and captures afterwards, because one lost frame
-    // makes it reject every later frame of its queue.
-    env.predicting = 1'b1;
-    foreach (feeds[port]) begin
-      hg_runt_feed feed = feeds[port];
-      foreach (feed.sent[i]) void'(env.model.predict(feed.sent[i], port));
-    end
-    foreach (env.captures[i]) env.model.on_egress(env.captures[i]);
-    env.api.check_counters('{RuntStream}, mismatches);
-    tests.check_link_errors();
+    check_all(runt_text);
 
     foreach (set_chains[i]) set_text = {set_text, i == 0 ? "" : " ", $sformatf("%0d", set_chains[i])};
     foreach (length_chains[i])
@@ -393,6 +420,81 @@ class hg_runt_chain_tests;
         chains_with_losses,
         set_chains.size() + length_chains.size(),
         loss_text == "" ? loss_text : {" (", loss_text, ")"},
+        at_host,
+        missing,
+        repeats,
+        strays,
+        env.model.unexpected
+    );
+  endtask
+
+  // Links 0, 3 and 6 carry frames that end 0 to 4 bytes after the SFD at the smallest gap,
+  // with 3 % good frames among them, and the other links one good frame every 300 to 700 ns.
+  // One round without writes comes ahead of one chain of 12,000 sets.
+  task run_chain_long();
+    string runt_text;
+    string spacing_text = "";
+    int unsigned empties = 0;
+    int unsigned heavy_goods = 0;
+    int unsigned light_goods = 0;
+    int unsigned bus_limit;
+    env.api.add_stream(stream_mac(RuntStream), 12'd1, RuntStream, 0, 9'h100);
+    env.keep_captures = 1'b1;
+    env.predicting = 1'b0;
+    foreach (feeds[port]) begin
+      feeds[port].runt_share = 0;
+      if (port inside {0, 3, 6}) feeds[port].empty_share = RuntLongEmptyShare;
+      else begin
+        feeds[port].empty_share = 0;
+        feeds[port].pause_low_ns = RuntLightPauseLowNs;
+        feeds[port].pause_high_ns = RuntLightPauseHighNs;
+      end
+    end
+
+    chain(RegTimeSetHi, 0);
+
+    // the bus limit covers a whole batch of timed writes
+    bus_limit = env.bus.timeout_cycles;
+    env.bus.timeout_cycles = bus_limit + 4 * RuntLongSets;
+    chain(RegTimeSetHi, RuntLongSets);
+    env.bus.timeout_cycles = bus_limit;
+    check_all(runt_text);
+
+    // the load that the test needs
+    foreach (feeds[port]) begin
+      hg_runt_feed feed = feeds[port];
+      if (feed.pause_high_ns > 0) begin
+        light_goods += feed.goods;
+        continue;
+      end
+      empties += feed.empties;
+      heavy_goods += feed.goods;
+      spacing_text = {spacing_text, spacing_text == "" ? "" : " ",
+                      $sformatf("%.1f", feed.mean_spacing_ns())};
+      if (feed.mean_spacing_ns() > RuntLeastSpacingNs || feed.runts != 0)
+        tb_error($sformatf("port %0d: a start every %.1f ns with %0d runts, not the load of the test",
+                           port, feed.mean_spacing_ns(), feed.runts));
+    end
+    if (light_goods == 0) tb_error("the lightly loaded links sent no frame");
+
+    tests.results = $sformatf(
+        {
+          "one chain of %0d TIME_SET_HI writes, one performed every %0d to %0d core cycles, ",
+          "%.0f ns; links 0, 3 and 6 %0d frames ending 0 to 4 bytes after the SFD and %0d good ",
+          "frames of 64 wire bytes, a start every %s ns; other links %0d good frames; RUNT ",
+          "counted/sent by port %s; receive drops%s; good frames at the host %0d, missing %0d, ",
+          "twice %0d, stray captures %0d; frames the model did not expect %0d"
+        },
+        RuntLongSets,
+        closest,
+        widest,
+        span_max,
+        empties,
+        heavy_goods,
+        spacing_text,
+        light_goods,
+        runt_text,
+        loss_text == "" ? " none" : {" (", loss_text, ")"},
         at_host,
         missing,
         repeats,

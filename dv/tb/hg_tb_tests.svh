@@ -2401,7 +2401,7 @@ class hg_test_runner;
         hg_sync_rate_tests rates = new(tests);
         rates.run(name);
       end
-      "runt_chain_sets": begin
+      "runt_chain_sets", "runt_chain_long": begin
         hg_runt_chain_tests runts = new(tests);
         runts.run(name);
       end
