@@ -2409,7 +2409,7 @@ class hg_test_runner;
         hg_sync_launch_tests launches = new(tests);
         launches.run(name);
       end
-      "runt_chain_sets": begin
+      "runt_chain_sets", "runt_chain_long": begin
         hg_runt_chain_tests runts = new(tests);
         runts.run(name);
       end
