@@ -280,6 +280,7 @@ module hg_slot_outcome_harness
   localparam logic [3:0] SERVE_SCRUB_DROP = 4'd8;
   localparam logic [1:0] OP_ENQ = 2'd3;
 
+  slot_word_t    [STREAMS-1:0] slot_stored;
   slot_word_t    [STREAMS-1:0] slot_word;
   slot_frame_t                 modify_frame;
   slot_frame_t                 service_frame;
@@ -296,8 +297,11 @@ module hg_slot_outcome_harness
   logic                        watch_answered;
   logic          [        1:0] takes_done;
 
+  // slot words with the write in the write stage already applied
   for (genvar stream = 0; stream < STREAMS; stream++) begin : g_slot_word
-    assign slot_word[stream] = u_slots.u_slot_ram.mem[stream];
+    assign slot_stored[stream] = u_slots.u_slot_ram.mem[stream];
+    assign slot_word[stream] = (u_slots.write_valid_q && u_slots.write_stream_q == 1'(stream))
+                             ? u_slots.write_slot_q : slot_stored[stream];
   end
 
   assign modify_frame = u_slots.modify_frame_q;
@@ -348,8 +352,8 @@ module hg_slot_outcome_harness
   logic init_quiet;
 
   assign init_quiet = !watching_q && service_state == SERVE_IDLE && !u_slots.modify_valid_q
-                   && !request_waits && !u_slots.bypass_valid_q && !slot_rsp_valid
-                   && !enq_rsp_valid && answer_q == 2'b00
+                   && !request_waits && !u_slots.write_valid_q && !u_slots.bypass_valid_q
+                   && !slot_rsp_valid && !enq_rsp_valid && answer_q == 2'b00
                    && (u_slots.init_stream_q == 1'b0 || slot_word[0].frames == 2'd0);
 
   `HG_INVARIANT(h_init_quiet, clk_i, rst_ni, u_slots.init_done_q || init_quiet)
@@ -389,7 +393,7 @@ module hg_slot_outcome_harness
   // bypass and modify stage
   `HG_INVARIANT(
       h_bypass_written, clk_i, rst_ni,
-      !u_slots.bypass_valid_q || slot_word[u_slots.bypass_stream_q] == u_slots.bypass_slot_q)
+      !u_slots.bypass_valid_q || slot_stored[u_slots.bypass_stream_q] == u_slots.bypass_slot_q)
   `HG_INVARIANT(h_modify_reads_word, clk_i, rst_ni,
                 !u_slots.modify_valid_q || u_slots.slot == slot_word[u_slots.modify_stream_q])
 
@@ -520,6 +524,9 @@ module hg_slot_outcome_harness
       cover (watch_fetched && fetch.discard_kind == HG_EG_SCRUBBED);
       cover (entry_done && later_entry_q);
       cover (entry_done && own_entry_q && !watch_done_q);
+      // reads that miss a write in the write stage or one landing with them
+      cover (u_slots.modify_valid_q && u_slots.from_write);
+      cover (u_slots.modify_valid_q && u_slots.from_bypass && !u_slots.from_write);
     end
   end
 `endif

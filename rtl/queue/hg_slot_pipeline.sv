@@ -169,35 +169,64 @@ module hg_slot_pipeline
     end
   end
 
-  // modify stage, where the bypass replaces the old word that the RAM returns
-  // when the previous operation wrote in the cycle of this read
-  logic     bypass_valid_q;
-  address_t bypass_stream_q;
-  slot_t    bypass_slot_q;
-  logic     bypass;
-  slot_t    slot;
-  slot_t    slot_d;
-  logic     slot_write;
-  logic     due_ram;
-  logic     due_bypass;
-  logic     late_ram;
-  logic     late_bypass;
-  logic     due;
-  logic     late;
-  logic     refused;
-  logic     taken;
+  // modify stage
+  //
+  // The RAM word misses the writes of the two operations ahead, the one in
+  // the write stage and the one that landed in the cycle of this read, so
+  // their words replace it when they wrote the same stream. The streams are
+  // compared in the read stage, which keeps the compare off the target
+  // compare path.
+  logic          write_valid_q;
+  address_t      write_stream_q;
+  slot_t         write_slot_q;
+  logic          bypass_valid_q;
+  address_t      bypass_stream_q;
+  slot_t         bypass_slot_q;
+  logic          same_as_write_q;
+  logic          same_as_bypass_q;
+  logic          from_write;
+  logic          from_bypass;
+  logic          held;
+  slot_t         held_slot;
+  hg_cycle_num_t held_target;
+  hg_cycle_num_t ram_target;
+  slot_t         slot;
+  slot_t         slot_d;
+  logic          slot_write;
+  logic          due_ram;
+  logic          due_held;
+  logic          late_ram;
+  logic          late_held;
+  logic          due;
+  logic          late;
+  logic          refused;
+  logic          taken;
 
-  assign bypass      = bypass_valid_q && (bypass_stream_q == modify_stream_q);
-  assign slot        = bypass ? bypass_slot_q : ram_read_data;
+  always_ff @(posedge clk_i) begin
+    same_as_write_q  <= read_stream == modify_stream_q;
+    same_as_bypass_q <= read_stream == write_stream_q;
+  end
 
-  // both target compares run on both sources before the bypass select
-  assign due_ram     = $signed(modify_cycle_q - ram_read_data.older.target_cycle) >= 0;
-  assign due_bypass  = $signed(modify_cycle_q - bypass_slot_q.older.target_cycle) >= 0;
-  assign late_ram    = $signed(ram_read_data.older.target_cycle - modify_cycle_q) < 0;
-  assign late_bypass = $signed(bypass_slot_q.older.target_cycle - modify_cycle_q) < 0;
-  assign due         = bypass ? due_bypass : due_ram;
-  assign late        = bypass ? late_bypass : late_ram;
+  assign from_write  = write_valid_q && same_as_write_q;
+  assign from_bypass = bypass_valid_q && same_as_bypass_q;
+  assign held        = from_write || from_bypass;
+  assign held_slot   = from_write ? write_slot_q : bypass_slot_q;
+  assign slot        = held ? held_slot : ram_read_data;
 
+  // target compares on both sources before the select
+  assign ram_target  = ram_read_data.older.target_cycle;
+  assign held_target = held_slot.older.target_cycle;
+  assign due_ram     = $signed(modify_cycle_q - ram_target) >= 0;
+  assign due_held    = $signed(modify_cycle_q - held_target) >= 0;
+  assign late_ram    = $signed(ram_target - modify_cycle_q) < 0;
+  assign late_held   = $signed(held_target - modify_cycle_q) < 0;
+  assign due         = held ? due_held : due_ram;
+  assign late        = held ? late_held : late_ram;
+
+  // The new word is formed for every enqueue and take, whatever the
+  // outcome, and only slot_write depends on the target compares. The write
+  // then leaves from registers a cycle later, and no path runs from the RAM
+  // read data to its write port.
   always_comb begin
     slot_d     = slot;
     slot_write = 1'b0;
@@ -205,24 +234,20 @@ module hg_slot_pipeline
     taken      = 1'b0;
     unique case (modify_op_q)
       OP_ENQ: begin
-        refused = slot.frames == 2'd2;
-        if (!refused) begin
-          slot_write = 1'b1;
-          slot_d.frames = slot.frames + 1'b1;
-          if (slot.frames == 2'd0) begin
-            slot_d.older = modify_frame_q;
-          end else begin
-            slot_d.newer = modify_frame_q;
-          end
+        refused       = slot.frames == 2'd2;
+        slot_write    = !refused;
+        slot_d.frames = slot.frames + 1'b1;
+        if (slot.frames == 2'd0) begin
+          slot_d.older = modify_frame_q;
+        end else begin
+          slot_d.newer = modify_frame_q;
         end
       end
       OP_TAKE, OP_SCRUB: begin
-        taken = (slot.frames != 2'd0) && (due || modify_op_q == OP_SCRUB);
-        if (taken) begin
-          slot_write    = 1'b1;
-          slot_d.frames = slot.frames - 1'b1;
-          slot_d.older  = slot.newer;
-        end
+        taken         = (slot.frames != 2'd0) && (due || modify_op_q == OP_SCRUB);
+        slot_write    = taken;
+        slot_d.frames = slot.frames - 1'b1;
+        slot_d.older  = slot.newer;
       end
       OP_PEEK: begin
         taken = slot.frames != 2'd0;
@@ -230,23 +255,28 @@ module hg_slot_pipeline
     endcase
   end
 
-  always_comb begin
-    ram_write         = !init_done_q || (modify_valid_q && slot_write);
-    ram_write_address = init_done_q ? modify_stream_q : init_stream_q;
-    ram_write_data    = init_done_q ? slot_d : '0;
-  end
-
+  // write stage
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      write_valid_q  <= 1'b0;
       bypass_valid_q <= 1'b0;
     end else begin
-      bypass_valid_q <= init_done_q && modify_valid_q && slot_write;
+      write_valid_q  <= init_done_q && modify_valid_q && slot_write;
+      bypass_valid_q <= write_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    bypass_stream_q <= modify_stream_q;
-    bypass_slot_q   <= slot_d;
+    write_stream_q  <= modify_stream_q;
+    write_slot_q    <= slot_d;
+    bypass_stream_q <= write_stream_q;
+    bypass_slot_q   <= write_slot_q;
+  end
+
+  always_comb begin
+    ram_write         = !init_done_q || write_valid_q;
+    ram_write_address = init_done_q ? write_stream_q : init_stream_q;
+    ram_write_data    = init_done_q ? write_slot_q : '0;
   end
 
   // responses
@@ -289,5 +319,11 @@ module hg_slot_pipeline
   `HG_ASSERT_IMPLIES(waiting_no_overflow, clk_i, rst_ni, waiting_push,
                      (waiting_fill_q != (WAITING_W + 1)'(WAITING)) || waiting_pop)
   `HG_INVARIANT(slot_frames_in_range, clk_i, rst_ni, !modify_valid_q || (slot.frames != 2'd3))
+  `HG_INVARIANT(same_as_write, clk_i, rst_ni,
+                same_as_write_q == (write_stream_q == modify_stream_q))
+  `HG_INVARIANT(same_as_bypass, clk_i, rst_ni,
+                same_as_bypass_q == (bypass_stream_q == modify_stream_q))
+  `HG_INVARIANT(written_frames_in_range, clk_i, rst_ni,
+                !write_valid_q || (write_slot_q.frames != 2'd3))
 
 endmodule
