@@ -240,6 +240,8 @@ module hg_sync_collect
   // Stage 5 decides against the open collection. A record decided in the
   // cycle of a close goes to the new collection.
   logic            [HG_MASTERS-1:0] mask_q;
+  logic            [HG_MASTERS-1:0] write_q;
+  hg_ns_t                           write_offset_q;
   hg_ns_t          [HG_MASTERS-1:0] reading_q;
   hg_cycle_num_t                    expected;
   logic                             held;
@@ -247,7 +249,7 @@ module hg_sync_collect
   logic                             accept;
 
   assign expected = close_i ? next_collection_i : collection_i;
-  assign held     = !close_i && !restart_i && mask_q[master4_q];
+  assign held     = !close_i && !restart_i && (mask_q[master4_q] || write_q[master4_q]);
 
   always_comb begin
     if (settle4_q || stepped_i) begin
@@ -269,24 +271,41 @@ module hg_sync_collect
 
   assign accept = valid4_q && enable_i && reason == HG_SYNC_ACCEPTED;
 
+  // Write the reading one cycle after its decision, to keep the cycle compare
+  // away from the enables of 512 flops. Until then the write counts in the
+  // mask and joins a snapshot taken in that cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mask_q <= '0;
-    end else if (!enable_i) begin
-      mask_q <= '0;
+      write_q <= '0;
     end else begin
-      if (close_i || restart_i) begin
-        mask_q <= '0;
-      end
+      write_q <= '0;
       if (accept) begin
-        mask_q[master4_q] <= 1'b1;
+        write_q[master4_q] <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (accept) begin
-      reading_q[master4_q] <= offset4_q;
+    if (valid4_q) begin
+      write_offset_q <= offset4_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mask_q <= '0;
+    end else if (!enable_i || close_i || restart_i) begin
+      mask_q <= '0;
+    end else begin
+      mask_q <= mask_q | write_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned master = 0; master < HG_MASTERS; master++) begin
+      if (write_q[master]) begin
+        reading_q[master] <= write_offset_q;
+      end
     end
   end
 
@@ -302,14 +321,16 @@ module hg_sync_collect
     end else begin
       snapshot_valid_q <= close_i && enable_i;
       if (close_i) begin
-        snapshot_mask_q <= mask_q;
+        snapshot_mask_q <= mask_q | write_q;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (close_i) begin
-      snapshot_reading_q <= reading_q;
+      for (int unsigned master = 0; master < HG_MASTERS; master++) begin
+        snapshot_reading_q[master] <= write_q[master] ? write_offset_q : reading_q[master];
+      end
     end
   end
 
@@ -345,7 +366,9 @@ module hg_sync_collect
   assign event_offset_o = event_offset_q;
 
   `HG_ASSERT(a_one_reading_per_master, clk_i, rst_ni,
-             accept && !close_i && !restart_i |-> !mask_q[master4_q])
+             accept && !close_i && !restart_i |-> !mask_q[master4_q] && !write_q[master4_q])
+  `HG_INVARIANT(a_write_not_held, clk_i, rst_ni, (mask_q & write_q) == '0)
+  `HG_INVARIANT(a_one_write, clk_i, rst_ni, $onehot0(write_q))
   `HG_ASSERT(a_snapshot_after_close, clk_i, rst_ni, snapshot_valid_o |-> $past(close_i))
 
 endmodule

@@ -153,6 +153,7 @@ module hg_sync_cycles
   logic                     close_over_q;
   word_t                    distance_q;
   hg_cycle_num_t            collection_q;
+  hg_cycle_num_t            next_collection_q;
   logic          [WORD_W:0] close_low_sum;
   logic                     reached_q;
   logic                     close;
@@ -162,9 +163,10 @@ module hg_sync_cycles
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q      <= CYCLES_IDLE;
-      enable_q     <= 1'b0;
-      collection_q <= '0;
+      state_q           <= CYCLES_IDLE;
+      enable_q          <= 1'b0;
+      collection_q      <= '0;
+      next_collection_q <= hg_cycle_num_t'(1);
     end else begin
       enable_q <= enable_i;
       if (!enable_i) begin
@@ -177,8 +179,9 @@ module hg_sync_cycles
           CYCLES_SUBTRACT:   state_q <= CYCLES_DIVIDE;
           CYCLES_DIVIDE: begin
             if (divider_done) begin
-              state_q      <= CYCLES_PLACE_LOW;
+              state_q <= CYCLES_PLACE_LOW;
               collection_q <= below_delay_q ? '0 : quotient + 1'b1;
+              next_collection_q <= below_delay_q ? 'd1 : quotient + 'd2;
             end
           end
           CYCLES_PLACE_LOW:  state_q <= CYCLES_PLACE_HIGH;
@@ -186,8 +189,9 @@ module hg_sync_cycles
           CYCLES_SETTLE:     state_q <= CYCLES_RUN;
           CYCLES_RUN: begin
             if (close) begin
-              state_q      <= CYCLES_PLACE_LOW;
-              collection_q <= collection_q + 1'b1;
+              state_q           <= CYCLES_PLACE_LOW;
+              collection_q      <= next_collection_q;
+              next_collection_q <= next_collection_q + 1'b1;
             end
           end
           default:           state_q <= CYCLES_IDLE;
@@ -230,7 +234,7 @@ module hg_sync_cycles
   assign restart_o         = restart;
   assign close_o           = close && !restart;
   assign collection_o      = collection_q;
-  assign next_collection_o = collection_q + 1'b1;
+  assign next_collection_o = next_collection_q;
 
   // a close less than D/2 after the one before closes that cycle again
   logic early_close;
@@ -242,6 +246,7 @@ module hg_sync_cycles
   `HG_ASSERT(a_divide_from_subtract, clk_i, rst_ni,
              divide_start |=> state_q == CYCLES_DIVIDE || restart || !enable_i)
   `HG_ASSERT(a_one_close_per_cycle, clk_i, rst_ni, close_o |-> !early_close)
+  `HG_INVARIANT(a_next_collection, clk_i, rst_ni, next_collection_q == collection_q + 1'b1)
 
   `HG_COVER(c_mark_below_delay, clk_i, rst_ni,
             state_q == CYCLES_DIVIDE && divider_done && below_delay_q)
