@@ -254,10 +254,16 @@ reason that matches its status.
 Every received frame is stamped with the time of the receive clock edge at
 which the receiver samples the word that carries its start character, plus
 3.2 ns when the start was on lane 4. The
-stamp is converted to synchronized time. The converted arrival time is within
-5.2 ns of the true time of the start character, with receive clocks up to
-200 ppm away from the core clock. The last arrival time of each port can be
-read through the register map.
+stamp is converted to synchronized time from the time base's latest
+observation of the port's receive clock. After a step or a set the time base
+observes the clock afresh within a few core cycles, and a frame converted
+before that is converted with the previous observation carried through
+continuous time, in the timeline of the core cycle that converts it. Its
+arrival time can then be 1 ns further off, because synchronized and continuous
+time can differ in their fraction of a ns. In either case the converted
+arrival time is within 5.2 ns of the true time of the start character, with
+receive clocks up to 200 ppm away from the core clock. The last arrival time
+of each port can be read through the register map.
 
 XGMII transmit
 --------------

@@ -82,8 +82,9 @@ module hg_ingress_input
 
   // A start word is held back while the frame before it is still open (it is
   // closed as truncated first), while the frame queues or the sync slots
-  // are full, and while the domain observation is invalid, which lasts a few
-  // cycles after a time jump.
+  // are full, and until the receive domain has been observed since its reset.
+  // A time jump does not hold it, because the lookup unit keeps the last
+  // observation in continuous time.
   always_comb begin
     in_ready_o = init_done_i && in_active_i && !flush_q && staging_room_i
                  && ((in_frame_q && header_sent_q) || request_room_i);

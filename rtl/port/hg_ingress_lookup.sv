@@ -14,9 +14,11 @@ module hg_ingress_lookup
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    input hg_timebus_t timebus_i,
-    input hg_obs_t     rx_obs_i,
-    input hg_epoch_t   epoch_i,
+    input  hg_timebus_t timebus_i,
+    input  hg_obs_t     rx_obs_i,
+    input  logic        rx_active_i,
+    output logic        observed_o,
+    input  hg_epoch_t   epoch_i,
 
     input  logic           start_i,
     input  hg_stamp_t      stamp_i,
@@ -76,6 +78,8 @@ module hg_ingress_lookup
       .valid_i             (start_i),
       .stamp_i             (stamp_i),
       .obs_i               (rx_obs_i),
+      .obs_active_i        (rx_active_i),
+      .observed_o          (observed_o),
       .timebus_i           (timebus_i),
       .host_current_i      (host_stamp_i.current),
       .host_stepped_i      (host_stamp_i.stepped),

@@ -85,6 +85,7 @@ module hg_ingress_port
   logic [FRAME_COUNT_W-1:0] frames_next;
   logic                     frame_room;
   logic                     lane_room;
+  logic                     observed;
   logic                     sync_slots_full;
 
   // a frame that may be divided also needs a lane for its conversion
@@ -111,7 +112,7 @@ module hg_ingress_port
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .init_done_i      (init_done_i),
-      .obs_valid_i      (rx_obs_i.valid),
+      .obs_valid_i      (observed),
       .default_vid_i    (default_vid_i),
       .in_valid_i       (in_valid_i),
       .in_ready_o       (in_ready_o),
@@ -151,6 +152,8 @@ module hg_ingress_port
       .rst_ni         (rst_ni),
       .timebus_i      (timebus_i),
       .rx_obs_i       (rx_obs_i),
+      .rx_active_i    (in_active_i),
+      .observed_o     (observed),
       .epoch_i        (epoch_i),
       .start_i        (start),
       .stamp_i        (in_word_i.stamp),

@@ -9,12 +9,14 @@ module hg_stamp_to_time
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    input logic        valid_i,
-    input hg_stamp_t   stamp_i,
-    input hg_obs_t     obs_i,
+    input  logic        valid_i,
+    input  hg_stamp_t   stamp_i,
+    input  hg_obs_t     obs_i,
+    input  logic        obs_active_i,
+    output logic        observed_o,
     // synced is the consumer's business
     /* verilator lint_off UNUSEDSIGNAL */
-    input hg_timebus_t timebus_i,
+    input  hg_timebus_t timebus_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // time of a host frame's first beat
@@ -35,6 +37,8 @@ module hg_stamp_to_time
   localparam int unsigned PRODUCT_W = HALF_W + 22;
   localparam int unsigned OFFSET_W = HALF_W + 4;
   localparam int unsigned FRAC_BITS = 16;
+  // a quarter of the count range, 2^14 receive cycles of 6.4 ns
+  localparam logic [WORD_W-1:0] HELD_AGE_LIMIT = WORD_W'(104857);
 
   typedef logic [WORD_W-1:0] word_t;
   typedef logic signed [HALF_W-1:0] half_t;
@@ -70,18 +74,58 @@ module hg_stamp_to_time
   word_t                       age_pipe_q           [        6];
   word_t                       continuous_age_pipe_q[        5];
 
+  // The last valid observation of a link is kept in continuous time, which
+  // never steps. The bridge takes obs.ns from the bus of the cycle before, and
+  // a jump changes the offset between the two times only while it holds the
+  // observation invalid, so the offset of the cycle before fits every valid one.
+  word_t                       timeline_offset_q;
+  logic                        held_valid_q;
+  hg_count_t                   held_count_q;
+  word_t                       held_continuous_q;
+  hg_count_t                   base_count;
+
+  always_ff @(posedge clk_i) begin
+    timeline_offset_q <= timebus_i.now.ns[WORD_W-1:0] - timebus_i.continuous_ns[WORD_W-1:0];
+    if (obs_i.valid) begin
+      held_count_q      <= obs_i.count;
+      held_continuous_q <= obs_i.ns[WORD_W-1:0] - timeline_offset_q;
+    end
+  end
+
+  // dropped while the receive domain is down, since its count restarts
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_valid_q <= 1'b0;
+    end else if (!obs_active_i) begin
+      held_valid_q <= 1'b0;
+    end else if (obs_i.valid) begin
+      held_valid_q <= 1'b1;
+    end
+  end
+
+  assign observed_o = obs_i.valid || held_valid_q;
+
   // count difference in half cycles of 3.2 ns
-  hg_count_t                   count_difference;
+  hg_count_t count_difference;
 
-  assign count_difference = stamp_i.count - obs_i.count;
+  assign base_count       = obs_i.valid ? obs_i.count : held_count_q;
+  assign count_difference = stamp_i.count - base_count;
 
-  // A host frame's age runs from its stamp. After a step since the stamp the
-  // age is taken in continuous time, which moves the arrival into the new
-  // timeline as a link stamp would be. The result can then be 1 ns off,
-  // because the two times can differ in their fraction of a ns.
+  // A host frame's age runs from its stamp, and a link frame's from the
+  // observation. After a step since the stamp, or on a link observation held
+  // across a jump, the age is taken in continuous time, which places the
+  // arrival in the timeline of the conversion cycle. The result can then be
+  // 1 ns off, because the two times can differ in their fraction of a ns.
   logic  host_stepped;
   word_t host_age;
   word_t host_continuous_age;
+  word_t link_age;
+  word_t link_live_age;
+  word_t link_held_age;
+
+  assign link_live_age = timebus_i.now.ns[WORD_W-1:0] - obs_i.ns[WORD_W-1:0];
+  assign link_held_age = timebus_i.continuous_ns[WORD_W-1:0] - held_continuous_q;
+  assign link_age = obs_i.valid ? link_live_age : link_held_age;
 
   assign host_stepped = !host_current_i && (host_stepped_i || timebus_i.stepped);
   assign host_continuous_age = host_current_i ? '0
@@ -105,7 +149,7 @@ module hg_stamp_to_time
         continuous_age_q <= host_continuous_age;
       end else begin
         half_q           <= half_t'({count_difference, stamp_i.lane});
-        age_q            <= timebus_i.now.ns[WORD_W-1:0] - obs_i.ns[WORD_W-1:0];
+        age_q            <= link_age;
         continuous_age_q <= '0;
       end
       now_q[0]         <= timebus_i.now.ns;
@@ -251,7 +295,18 @@ module hg_stamp_to_time
   assign valid_o   = valid_q[LATENCY-1];
   assign arrival_o = arrival_q;
 
-  `HG_ASSERT(a_obs_valid, clk_i, rst_ni, valid_i && !IS_HOST |-> obs_i.valid)
+  if (!IS_HOST) begin : g_link_checks
+    `HG_ASSERT_IMPLIES(a_observed, clk_i, rst_ni, valid_i, observed_o)
+    // both ages of one observation agree to the fraction of a ns
+    `HG_ASSERT_IMPLIES(a_held_agrees, clk_i, rst_ni,
+                       obs_i.valid && $past(obs_i.valid) && held_valid_q
+                       && obs_i.count == held_count_q,
+                       link_live_age - link_held_age + 1'b1 <= 2)
+    // the count difference to a held observation must not wrap
+    `HG_ASSERT_IMPLIES(a_held_recent, clk_i, rst_ni, valid_i && !obs_i.valid,
+                       link_held_age < HELD_AGE_LIMIT)
+  end
+
   // one borrowed cycle must be enough, so the arrival is less than a cluster
   // cycle older than the start of the current one
   `HG_ASSERT(a_single_borrow, clk_i, rst_ni,
