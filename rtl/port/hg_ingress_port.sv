@@ -79,6 +79,8 @@ module hg_ingress_port
 
   // resources
   logic [  OCCUPANCY_W-1:0] occupancy;
+  logic [  OCCUPANCY_W-1:0] occupancy_next;
+  logic                     staging_room_q;
   logic                     staging_room;
   logic                     request_room;
   logic [FRAME_COUNT_W-1:0] frames_q;
@@ -89,7 +91,7 @@ module hg_ingress_port
   logic                     sync_slots_full;
 
   // a frame that may be divided also needs a lane for its conversion
-  assign staging_room = 32'(occupancy) < STAGING_BEATS;
+  assign staging_room = staging_room_q;
   assign frame_room   = 32'(frames_q) < FRAMES && lane_room;
 
   // input words, staged beats and lookup requests
@@ -221,6 +223,19 @@ module hg_ingress_port
   assign readable    = write_ptr_q - read_ptr_q;
   assign occupancy   = readable + OCCUPANCY_W'(write_valid_q);
   assign read_enable = (readable != '0) && (!head_valid_q || head_pop);
+
+  // The room for the next beat is decided a cycle ahead from the occupancy it
+  // will have, because it gates every start word and through it the capture
+  // enables of the sync fields.
+  assign occupancy_next = occupancy + OCCUPANCY_W'(push) - OCCUPANCY_W'(read_enable);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      staging_room_q <= 1'b1;
+    end else begin
+      staging_room_q <= 32'(occupancy_next) < STAGING_BEATS;
+    end
+  end
 
   hg_ram_1r1w #(
       .DEPTH(STAGING_BEATS),
@@ -495,6 +510,7 @@ module hg_ingress_port
   end
 
   `HG_ASSERT(a_staging_no_overflow, clk_i, rst_ni, push |-> 32'(occupancy) < STAGING_BEATS)
+  `HG_INVARIANT(a_staging_room, clk_i, rst_ni, staging_room_q == (32'(occupancy) < STAGING_BEATS))
   `HG_ASSERT(a_beat_stable, clk_i, rst_ni,
              beat_valid_o && !beat_ready_i |=> beat_valid_o && $stable(beat_o))
   `HG_ASSERT(a_sync_stable, clk_i, rst_ni,
