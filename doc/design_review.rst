@@ -1254,8 +1254,8 @@ and medium for a missed budget or target.
        conversion. The epoch is decided from the state of the placement
        cycle, well inside the 16,384 ns in which the state keeps the bank of
        every cycle. The host input may be held back while its frames are
-       divided. The rules are stated under Steps, sets and cycle length
-       changes, Epoch state and Host ports.
+       divided. R7-37 later shortened the division and resized the entries
+       and lanes.
      - Assertions ``a_unplaced_balance``, ``a_head_in_lane``,
        ``a_lane_free_at_start``, ``a_result_only_busy``,
        ``a_released_placed`` and ``a_released_in_cycle`` in
@@ -1342,17 +1342,15 @@ and medium for a missed budget or target.
        divider lane per lookup request entry and a queue of that depth, and
        asserts that every conversion that needs a lane finds one, so a frame
        is placed 66 core cycles after its conversion. Frames shorter than 64
-       bytes are placed at the same rate of three per 78 core cycles, so a
-       long run of them at the smallest gap through a chain of sets can still
-       fill the receive FIFO. The specification says so under Steps, sets
-       and cycle length changes.
+       bytes were still placed at three per 78 core cycles, which R7-37
+       mends.
      - Top-level tests ``sync_frames_chain`` (every link sends 64-byte
        sync-type frames at the smallest gap through two chains of 3,000
        sets, 2 core cycles apart) and ``sync_frames_chain_mix`` (a random
        mix of sync-type and BE frames). With two slots, 505 frames were
        counted as ``TRUNCATED`` or ``RX_DROPPED``, and with four, none.
        ``runt_chain_probe`` sends runts at the smallest gap through a chain
-       and is a listed known failure.
+       and passes since R7-37.
    * - R7-36
      - An egress port checked the transmit observation for validity in the
        cycle in which it accepted a frame with a launch time, but converted
@@ -1367,3 +1365,130 @@ and medium for a missed budget or target.
        cycle and converted from there.
      - ``sync_frames_chain`` and ``sync_frames_chain_mix``, which fired the
        assertion before the fix.
+   * - R7-37
+     - While the cycle position was invalid every arrival was divided in one
+       of three lanes of 66 core cycles, and an ingress port started a frame
+       only with one of its three lookup request entries free, which came
+       free at the lookup about 78 core cycles after the start word. A port
+       then took at most three frames per 78 core cycles, where a link
+       delivers runts and frames that end within their FCS one per 12.8 ns
+       at the smallest gap. Through a chain of 300 to 900 ``TIME_SET_HI``
+       writes 2 core cycles apart, links receiving such frames with 5-byte
+       gaps counted ``TRUNCATED`` and ``RX_DROPPED`` frames, and good frames
+       among them never reached the host.
+     - high
+     - ``hg_arrival_divider`` takes three quotient bits per core cycle after
+       a first step on the top bit, so a divided arrival is placed 24 core
+       cycles after its conversion. Each port has five lookup request
+       entries and four divider lanes, and a frame that may be divided
+       starts only while fewer than four such frames started in the 23 core
+       cycles before. A bank chosen while none waits goes to the lookup in
+       the same cycle. A divided port takes five frames per 35 core cycles,
+       faster than a link at the smallest gap. The bound is stated under
+       Steps, sets and cycle length changes, and the sentences that allowed
+       the loss are gone.
+     - Assertions ``a_lane_at_conversion``, ``a_released_when_done``,
+       ``a_start_with_lane``, ``a_recent_bounded`` and the divider's
+       ``a_quotient_rebuilds``. ``runt_chain_sets`` (six chains of 300 to
+       900 sets and three of 300 to 900 ``CYCLE_LEN`` writes, every frame
+       checked per port) lost frames in all nine chains before the fix and
+       passes with it. ``runt_chain_probe`` now checks every runt per port,
+       passes, and has left the known failures.
+   * - R7-38
+     - After every step or set the receive observation of a link stays
+       invalid until the next clean count step, and the ingress port held
+       every start word while it was invalid. Through a chain of sets 2 core
+       cycles apart a link then took about one start per two receive
+       cycles. With frames that end within their FCS at the smallest gap on
+       links 0, 3 and 6 through 12,000 sets, each of those ports counted 31
+       to 43 ``TRUNCATED`` and 109 to 159 ``RX_DROPPED`` frames with the fix
+       of R7-37 in place.
+     - high
+     - ``hg_stamp_to_time`` keeps the last valid observation of its link in
+       continuous time, which never steps. A stamp converted while the
+       observation is invalid takes its age in continuous time and lands in
+       the timeline of its conversion cycle, up to 1 ns further off, as a
+       host frame does after a step. A start word waits only until the
+       receive domain has been observed once since its reset.
+     - Assertions ``a_observed``, ``a_held_agrees`` and ``a_held_recent``.
+       ``runt_chain_long`` failed before the fix and passes with it.
+       ``timestamps``, ``arrival_rx_reset``, ``reset_rx`` and
+       ``host_arrival_stamps`` pass.
+   * - R7-39
+     - The wire projection built a lower-class launch time from a
+       synchronized time sample seven cycles old, so it refused every
+       lower-class commit while the bus showed a step and for 10 core cycles
+       after it, also with the schedule stopped. Time sets fewer than 10
+       core cycles apart stopped every lower-class frame on every port for
+       the whole chain: with the schedule stopped and 3,000 sets 2 core
+       cycles apart, no frame left any egress port over the middle of the
+       chain, and with a reduced BE share frames were refused as
+       ``BUFFER``. The egress port also drained a frame with a launch time
+       that it accepted while the transmit observation was invalid.
+     - high
+     - The launch time of a lower-class frame is projected in continuous
+       time only and carried into synchronized time in the cycle in which
+       the egress port accepts the frame, with the offset of the bus cycle
+       that the port's transmit observation comes from. The step settle is
+       gone, and a commit waits only in the cycle that shows the step. The
+       egress port accepts a frame with a launch time only with a valid
+       observation while its transmitter runs. A running schedule still
+       holds lower classes while the position is invalid and through the
+       seek.
+     - ``lower_chain_stopped`` (two chains of 3,000 and 2,041 sets, half
+       sync frames, every copy within 2 us of its frame and every egress
+       port at the offered rate over the middle of each chain) and
+       ``lower_chain_stopped_buffer`` (BE frames at 12 to 16-byte gaps and a
+       reduced share, no frame refused) failed before the fix and pass with
+       it. Dispatch unit bench ``set_chain``.
+   * - R7-40
+     - A transmit observation lags the count edge by 2 to 3 core cycles, and
+       the launch time was converted to the nearest lane, so two launch
+       times converted with different observations could land up to a lane
+       closer together than they are. A backlogged port gives a lower-class
+       sync frame the launch time W(len) + G after the frame ahead, which
+       the transmitter may reach exactly, so the later frame could be found
+       late and cut after its SFD, counted as ``LATE_LAUNCH`` and
+       ``SYNC_LATE``.
+     - high
+     - ``hg_launch_to_tx`` keeps the lane and the continuous launch time of
+       the last frame it converted. A launch less than 4,096 ns after it
+       whose nearest lane lies fewer whole lanes after that lane than the
+       two launch times are apart takes the next lane, which is never more
+       than one lane after the nearest. Every frame with a launch time
+       starts within 6.4 ns of it (XGMII transmit).
+     - ``sync_launch_backlog`` (backlogged BE sync frames of lengths whose
+       W(len) + G leaves no room for rounding, 12 stretches each ended by a
+       set, and two rounds of 622-set chains) failed on 24 of seeds 1 to 30
+       before the fix and passes with it. Dispatch unit bench
+       ``launch_spacing`` and ``set_chain`` check every pair of launches
+       less than 4,096 ns apart against a transmit count 60 ppm slow.
+   * - R7-41
+     - ``make synth`` missed setup by 94.0 ps (total -69,045.7 ps). The
+       decode of a queue port's ``decode_queue_q`` fed the fill select and
+       the clear and load of every held and pending count of the discarded
+       queue, and pre-placement buffering hung about 950 ps of buffer pairs
+       on it. Through the link write of port 2 and the error injection
+       select, which takes the lowest-numbered port writing a link, the
+       path reached the write data of every other port's link RAM. Further
+       failing groups were the sync unit's record decision into the enables
+       of 512 reading flops (-80.6 ps), the TT slot RAM's read data through
+       the slot compares into its own write data (-21.5 ps) and the staging
+       occupancy of ingress port 0 through the start word into the capture
+       of its sync slots (-11.6 ps).
+     - medium
+     - The queue port decodes the queue in decode a cycle early into a
+       one-hot fill select and a kept copy per ingress port. The sync unit
+       registers its decision as a one-hot write per master and writes the
+       reading a cycle later, with the write in flight counted in the
+       duplicate check and in a snapshot, and keeps the next collection
+       number in a register. The slot pipeline writes the slot word a cycle
+       after it is built, from registers, with bypasses for the two writes
+       a read can miss. The ingress port decides its staging room a cycle
+       ahead. Every change keeps the function cycle for cycle.
+     - ``make synth`` on the final sources (figure in the README). Invariants
+       ``fill_decoded``, ``lost_select_decoded``, ``a_staging_room`` and the
+       sync unit's write checks. The slot outcome proof by k-induction and
+       the bounded slot proof pass with the slot pipeline's new stage, and
+       fail with either bypass removed. The queue port before and after was
+       proved equivalent outside the repository.

@@ -1304,8 +1304,7 @@ own checks.
        and 5-byte gaps and then with BE frames of 60 to 200 bytes and the
        ordinary gaps, and 20 sets (1,454 ns) from 19,400 ns with 60-byte
        frames and 5-byte gaps. Every frame converted in such a burst is
-       divided, so its lookup and end record go on 66 core cycles after its
-       conversion. Every frame that follows the one before it by 5 bytes or
+       divided, so it is placed 24 core cycles after its conversion. Every frame that follows the one before it by 5 bytes or
        more must still be
        received (XGMII receive), and the checks are those of
        ``tt_admission_inside_burst``.
@@ -1624,8 +1623,18 @@ Unit testbenches and proofs
        cycle length changes at 512 and 1,200 ns fall into the seek after a
        start and into a running schedule (``short_step``), and a cycle just
        under 2^30 ns leaves the first entry more than 2^30 ns ahead
-       (``long_start``). The production size runs a full table with entries
-       1 us apart and ``short_start``.
+       (``long_start``). ``set_chain`` runs 3,000 time sets 2 core cycles
+       apart with the schedule stopped and frames of 60 to 64 bytes on every
+       queue, half of them sync frames, and requires line rate over 4,000
+       cycles inside the chain, every lower-class launch in the timeline of
+       the cycle before its fetch. The bench holds the transmit side of an
+       egress port, with a transmit count 60 ppm slow against continuous
+       time, the time bridge and the launch conversion, and
+       ``launch_spacing`` queues back-to-back sync frames of 60 to 130 bytes
+       for 60,000 cycles: every two launches less than 4,096 ns apart must lie
+       at least as many whole lanes apart as their launch times. The
+       production size runs a full table with entries 1 us apart and
+       ``short_start``.
        Every entry's outcome, handle and launch time is checked against the
        model, and no lower-class frame may meet an entry. No lower-class
        frame may be taken while a queue of a higher class holds a frame

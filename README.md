@@ -258,10 +258,9 @@ targets has two ports, 512 cells, 16 streams, 8 buckets and 16 entries
 | Host frames across a step | A host frame whose first beat is taken before a step and whose start word reaches the ingress port after it gets its arrival in the new timeline, as a receive stamp does, up to 1 ns off, and its sync record is not marked `STEP` although the step took effect after its first beat. |
 | Cycle length changes | The specification gives no cycle in which a `CYCLE_LEN` write takes effect. `STATUS.CYCLE_VALID` falls about two core cycles after the write, so a frame converted in those two cycles is judged on the old length. `tt_admission_after_set` starts its frames at least 20 ns after the write. An arrival before the wrap of synchronized time at 2^64 that is converted on a valid position after the wrap borrows a full cycle length from cycle 0, which is wrong when the last cycle before the wrap was cut short. |
 | Gated read clocks in layout | Clock tree synthesis builds a tree of its own below each read clock gate and does not balance it with the flop tree. In `hg_ingress_port` the gated read clocks of the staging RAM reached the macros about 250 ps before the flop clocks reached the flops, so the short paths from the macros into flops failed hold by 19.4 ps at the slow corner after routing until hold repair was given a margin of 40 ps. The skew in the passing layouts of `hg_mac`, `hg_reconfig` and `hg_queue_manager` was not read out. |
-| Runts through chains of sets | While the cycle position is invalid every frame is placed by a divider lane, and an ingress port takes at most three frames per 78 core cycles then. Frames of 64 bytes and more at the smallest gap come no faster than one per 36.8 core cycles, but a long run of runts at the smallest gap during a chain of time sets, steps or `CYCLE_LEN` writes fills the receive FIFO (specified under Steps, sets and cycle length changes). `runt_chain_probe` shows it (236 `TRUNCATED` and 709 `RX_DROPPED` over one chain of 3,000 sets, every frame counted) and is listed in `dv/known_failures.txt`, also because its model does not yet follow the frames that come after the lost ones. |
+| Short frames on every link at once | The classifier takes one lookup per core cycle and admission one end record per core cycle for all nine ingress ports together. Runts and frames that end within their FCS can start 16 bytes (12.8 ns) apart on a link, and a sustained run of them on all eight links at once brings 1.09 frames per core cycle, so the receive FIFOs fill and frames are cut or dropped. A probe simulation with such frames alone on every link lost frames. The receive rule of XGMII receive has no exception for it, and no test runs that load. `runt_chain_long` loads three links this way. |
 | Lower classes through chains of sets | While the schedule runs, lower classes wait while the cycle position is invalid and through the seek after it (specified), so an unbroken chain of time sets, steps or `CYCLE_LEN` writes keeps RC and BE frames in the buffer for as long as it lasts. In the receive chain tests, whose links receive at the smallest gap and so faster than an egress port sends, BE residence reached 26 us over chains of 10.4 us, far below the buffer thresholds. A chain of tens of microseconds at full load would fill the shares of the ingress ports and refuse frames at buffer admission. No test runs one. |
 | Time sets in quick succession | The specification does not say what a `TIME_SET_HI` write does when it follows another within the 8 core cycles it takes to apply, gives no lower bound for `CYCLE_LEN` while the schedule is stopped, and gives no reference cycle for the end of the retire interval. The burst tests check only the effect of the last set and keep their frames clear of the others. |
 | Silicon build tests | `make test-macros` runs four top-level tests on the silicon build. Tests that load a counter row by hierarchical path (such as `counter_carry`) reach only the flop array and cannot run on it. |
-| Sync frame cut after a chain of sets | Before the launch observation fix (R7-36), `sync_frames_chain_mix` with 2,999 writes per chain and seed 1 cut one BE sync frame after its SFD as late, about 28 us after the first chain, on both the sources before and after the ingress fixes. The tests pass on the final sources, but that run was not repeated and the cause was not shown to be the one that R7-36 fixed. |
 | RC idle age | The RC rule of Ingress policing makes a stream idle within 10 ms after its `next` has passed but gives no earliest time, so a frame that arrived early, before `next - rc_jitter`, and is judged after `next` could read as idle and conform. The design marks a stream idle only 2^23 ns (8.4 ms) or more after `next`, longer than any admission delay, so such a frame does not conform. The bench `rc_stress` accepts every verdict that the written rule allows. |
 | `INCREMENT_NS` strobes | A write of `INCREMENT_NS` applies the increment whatever its strobes, which the register map does not state. |
