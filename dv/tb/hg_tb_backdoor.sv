@@ -23,11 +23,17 @@ module hg_tb_backdoor (
 
       // The accumulator keeps its fraction, and both pending carries are
       // cleared because the loaded words already hold the whole ns.
+      // Continuous time never steps in the design, and the ingress ports
+      // check a kept receive observation against it, so the design's
+      // assertions are off for the 20 ns in which the load settles.
       LoadContinuous: begin
+        $assertoff(0, hg_tb_top.dut);
         hg_tb_top.dut.u_time_base.continuous_q.high = ctrl.load_value[63:32];
         hg_tb_top.dut.u_time_base.continuous_q.carry_high = 1'b0;
         hg_tb_top.dut.u_time_base.continuous_q.low = ctrl.load_value[31:0];
         hg_tb_top.dut.u_time_base.continuous_q.carry_low = 1'b0;
+        #20ns;
+        $asserton(0, hg_tb_top.dut);
       end
       default: tb_error($sformatf("backdoor load of unknown target %0d", ctrl.load_target));
     endcase
