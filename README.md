@@ -168,6 +168,9 @@ corner. Targets are the requirements'.
 | TT frames from the links through 12 rounds of `TIME_SET_HI` bursts under line-rate BE traffic, schedule running | admitted in their window by the cycle position in the new time, and sent by the entry of their admission cycle | 327 of 327 admitted frames sent on time, 360 counted `TT_WINDOW`, 0 receive errors | `make test-tt_admission_set_burst` |
 | 64 to 68-byte BE frames at the smallest gap on every link, with TT frames among them, through chains of `TIME_SET_HI` writes 2 core cycles apart (longest 22.7 us), across a commit and its retire interval | every frame received and forwarded, TT frames admitted and sent as the rules give them | 17,969 BE frames offered, 0 receive errors, 0 unexpected; 160 of 160 TT frames admitted inside a chain sent by the entries of their admission cycle | `make test-recv_chain_min_gap` |
 | 64-byte sync-type frames at the smallest gap on every link through two chains of 3,000 `TIME_SET_HI` writes 2 core cycles apart | every frame received | 8,880 frames offered, 0 receive errors | `make test-sync_frames_chain` |
+| Runts, frames that end 0 to 4 bytes after the SFD and 64-byte frames at the smallest gap on every link through nine chains of 300 to 900 `TIME_SET_HI` or `CYCLE_LEN` writes 2 core cycles apart, and on three links through one chain of 12,000 | every frame received | 16,610 short frames counted as `RUNT` and 899 good frames at the host, 0 receive drops; 9,468 short frames and 794 good frames through 41.7 us, 0 lost | `make test-runt_chain_sets`, `make test-runt_chain_long` |
+| 60 to 64-byte frames at 20 to 40-byte gaps, half of them sync frames, through chains of 3,000 and 2,041 `TIME_SET_HI` writes 2 core cycles apart with the schedule stopped | lower classes at line rate, no frame refused | every egress port at the offered rate over the middle of each chain, frame to copy at most 333 ns inside a chain, 0 refused, 1,648 sync frames whole | `make test-lower_chain_stopped` |
+| BE sync frames backlogged at their projected spacing W(len) + G, in 12 stretches ended by time sets and two rounds of 622-set chains | every sync frame whole at its launch time | 9,466 sync frames whole, 5,054 pairs at the projected spacing, 0 `LATE_LAUNCH`, residence error at most 4.67 ns | `make test-sync_launch_backlog` |
 | Ingress timestamp error, links drifting by ppm | within 5.2 ns | +0.79 to +3.08 ns | `make test-timestamps` |
 | Residence time added to forwarded sync frames under load, time set while queued | within 6.4 ns | worst 2.78 ns | `make test-sync_residence` |
 | Arrival time of host frames offered back to back, in the correction field of forwarded sync frames and in `ARRIVAL_LO/HI` | within 1 ns of the first beat's handshake edge | worst -0.96 ns over 156 sync frames, -0.91 ns over 32 reads | `make test-host_arrival_stamps` |
