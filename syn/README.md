@@ -171,21 +171,23 @@ between two units is checked only by `make synth`. The hold figure of
 | `hg_mac` | production | current | 13,324 | 2,311 | 11,349, 0 | 0 | +875.0 | +9.0 | pass |
 | `hg_time_base` | production | current | 18,285 | 2,506 | 17,681, 0 | 0 | +303.3 | +21.0 | pass |
 | `hg_reconfig` | production | current | 27,020 | 7,914 | 26,865, 0 | 0 | +107.0 | +17.2 | pass |
-| `hg_ingress_port` | production, port 0 | current | 48,999 | 8,108 | 44,022, 0 | 0 | +59.0 | +34.9 | pass (detailed routing peaks at 21.5 GB on 5 threads) |
-| `hg_sync` | production | earlier | 38,561 | 5,058 | 39,276, 0 | 0 | +53.5 | +27.3 | pass |
+| `hg_ingress_port` | production, port 0 | earlier | 48,999 | 8,108 | 44,022, 0 | 0 | +59.0 | +34.9 | pass (detailed routing peaks at 21.5 GB on 5 threads) |
+| `hg_sync` | production | current | 39,073 | 5,122 | 39,776, 0 | 0 | +59.4 | +27.4 | pass (detailed routing peaks at 12.4 GB on 3 threads) |
 | `hg_policer` | production | earlier | 60,709 before routing | 15,195 | | | -110.5 after global routing | +28.8 after global routing | fails after two attempts: global routing overflowed at the general settings, and detailed routing did not fit in the machine's 23 GB at those of `hg_mac` |
 | `hg_classifier` | production | earlier | 79,968 before clock tree synthesis | | | | -540.3 after placement | | fails after two attempts: detailed placement, and with `DETAIL_PLACEMENT_ARGS` the clock tree's legalization, left cells unplaced among its 232 register files |
-| `hg_egress_lane` | production, port 0 | current | 56,042 | 11,750 | 51,337, 0 | 0 | +7.1 | +17.3 | pass, fourth run: the first ended with one router DRC violation at the general settings, the second, at the settings of `hg_mac`, outgrew the machine's memory in detailed routing, and the third was stopped when the egress port changed (detailed routing peaks at 19.0 GB on 6 threads) |
+| `hg_egress_lane` | production, port 0 | current | 56,293 | 11,731 | 51,452, 0 | 0 | +55.3 | +11.2 | pass (detailed routing peaks at 18.2 GB on 4 threads) |
 | `hg_buffer_manager` | `CELLS` 512 | earlier | 109,618 after clock tree synthesis | | | | -252.3 after clock tree synthesis | +0.1 after clock tree synthesis | one attempt, not finished: stopped in global routing. The failing path, from `share_i` through the share lookup, has since been registered |
 | `hg_queue_manager` | `CELLS` 512, `STREAMS` 64, `QUEUE_PORTS` 2, `SLOT_PORTS` 2 | current | 59,065 | 10,281 | 57,537, 0 | 0 | +208.7 | +19.0 | pass, second attempt: the first ended global routing with one overflowed edge |
 | `hg_mgmt` | `STREAMS` 64 | earlier | 78,564 before routing | 12,301 | 76,790, not routed | | +113.7 after global routing | -2.4 after global routing | fails after two attempts: detailed routing did not fit in the machine's 23 GB |
 
 Sources are current where the unit was laid out on the sources of this
-release, and earlier where it was laid out on older sources. `hg_mac`,
-`hg_reconfig` and `hg_queue_manager` were laid out on sources that differ
-from the final ones only in package fields they do not read and in files of
-units they do not contain. Of the earlier rows, `hg_host_port`, `hg_time_base`
-and `hg_sync` have no file and no package type they read changed since. A unit whose result
+release, and earlier where it was laid out on older sources. `hg_mac` and
+`hg_reconfig` were laid out on sources that differ from the final ones only
+in package fields they do not read and in files of units they do not
+contain. Of the earlier rows, `hg_host_port` and `hg_time_base` have no file
+and no package type they read changed since. `hg_ingress_port` passed on the
+sources before its receive and timing changes (R7-37, R7-38 and R7-41 of the
+design review) and has not been laid out since. A unit whose result
 is not pass has no routed figures, and its row gives the last figures the
 flow reported. Hold at the slow corner and setup at the fast corner are
 positive in every routed unit.
