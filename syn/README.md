@@ -141,21 +141,23 @@ directly in `hg_mac` synthesized alone, with ideal clocks.
 | `hg_mac` | earlier | 9,756 | 8 | 2,039 | +989.1 | -25.5 |
 | `hg_time_base` | earlier | 14,018 | 0 | 2,216 | +445.4 | +21.1 |
 | `hg_reconfig` | earlier | 21,380 | 16 | 7,409 | +444.1 | +21.1 |
-| `hg_ingress_port` | earlier | 30,581 | 15 | 5,954 | +287.2 | +2.2 |
-| `hg_queue_port` | earlier | 30,086 | 64 | 21,526 | +391.7 | +2.2 |
-| `hg_sync` | earlier | 34,357 | 0 | 4,729 | +42.8 | +21.1 |
+| `hg_queue_port` | current | 33,214 | 64 | 21,864 | +532.9 | +2.2 |
+| `hg_sync` | current | 34,533 | 0 | 4,758 | +158.6 | +21.1 |
 | `hg_policer` | current | 36,957 | 32 | 13,835 | +205.1 | +21.1 |
 | `hg_classifier` | earlier | 37,764 | 232 | 68,903 | +639.1 | +19.0 |
-| `hg_egress_lane` | earlier | 43,567 | 16 | 10,922 | +147.1 | +2.2 |
+| `hg_egress_lane` | current | 43,525 | 16 | 10,896 | +93.2 | +2.2 |
+| `hg_ingress_port` | current | 54,873 | 15 | 9,072 | +350.3 | +2.2 |
 | `hg_mgmt` | earlier | 66,318 | 104 | 37,539 | +451.4 | +11.3 |
 | `hg_buffer_manager` | earlier | 99,955 | 836 | 242,907 | +142.0 | +1.9 |
 | `hg_queue_manager` | earlier | 322,487 | 1,088 | 341,401 | +234.7 | +2.2 |
 
-Every unit but `hg_policer` was synthesized alone on sources before the
-clock-gated read ports of the RAM wrappers (R7-30 of the design review), the
-units with register files with the held copy of the read word that those
-ports replace. `hg_time_base` and `hg_sync` have no file changed since.
-`hg_policer` was synthesized on the final sources. Every path from its state
+`hg_ingress_port`, `hg_queue_port`, `hg_sync`, `hg_egress_lane` and
+`hg_policer` were synthesized on the final sources. Every other unit was
+synthesized alone on sources before the clock-gated read ports of the RAM
+wrappers (R7-30 of the design review), the units with register files with
+the held copy of the read word that those ports replace, and
+`hg_time_base` has no file changed since. In `hg_sync` the worst path is
+now a port path, and the worst internal path has +387.8 ps. Every path from its state
 RAM's read data ends at the register of the new policer stage (least slack
 +1,319.9 ps), and its worst path is the port path from `eof_valid_i` to
 `eof_ready_o`, which only the unit's port budgets constrain.
