@@ -1486,7 +1486,11 @@ and medium for a missed budget or target.
        after it is built, from registers, with bypasses for the two writes
        a read can miss. The ingress port decides its staging room a cycle
        ahead. Every change keeps the function cycle for cycle.
-     - ``make synth`` on the final sources (figure in the README). Invariants
+     - ``make synth`` on the final sources: total negative slack -1,369.8
+       ps against -69,045.7 ps before. The whole design still misses by
+       85.7 ps, now from a register of buffer admission (an endpoint with
+       +92.1 ps before), and by 65.5 ps inside the stamp conversion of an
+       ingress port, which the README lists as a known issue. Invariants
        ``fill_decoded``, ``lost_select_decoded``, ``a_staging_room`` and the
        sync unit's write checks. The slot outcome proof by k-induction and
        the bounded slot proof pass with the slot pipeline's new stage, and

@@ -64,7 +64,8 @@ frames with a host over AXI4-Stream.
   for frames of streams no longer routed. The seek after a start passes over
   every entry within the activation margin, so frames committed before the
   start cannot delay an entry. After a step, a time set or a cycle length
-  change, lower classes wait until the seek has found the next entry.
+  change, a running schedule holds lower classes until the seek has found
+  the next entry, and a stopped one never holds them.
 - Reconfiguration: a hardware validator (sorted offsets, spacing, windows
   against entries, routing, the transition between banks), commits at a named
   cluster cycle with refusal codes and abort, a commit refused while a shadow
@@ -127,24 +128,27 @@ same for the whole run.
 
 | Target | What it does | Wall time in `make ci` | CPU time |
 |---|---|---|---|
-| `make lint` | Verilator `-Wall` and slang on `hg_top`, in the flop build and in the silicon build (`HG_RAM_MACROS`, with the register file models) | 0:51 | 0:52 |
-| `make elab` | Yosys reads the design and rejects latches, loops and bad nets, in the flop build and in the silicon build (the register files as black boxes) | 1:22 | 1:42 |
+| `make lint` | Verilator `-Wall` and slang on `hg_top`, in the flop build and in the silicon build (`HG_RAM_MACROS`, with the register file models) | 1:20 | 1:21 |
+| `make elab` | Yosys reads the design and rejects latches, loops and bad nets, in the flop build and in the silicon build (the register files as black boxes) | 1:31 | 1:48 |
 | `make test` | Unit testbenches, every top-level test and the macro tests | in `make ci` taken from the coverage run and `make test-macros` | |
-| `make test-macros` | Four top-level tests on the silicon build (`HG_RAM_MACROS` with the register file models), in `build/test_macros` | 11:42 | 13:15 |
-| `make coverage` | Line and branch coverage of `rtl/` over every test, and the test plan's cover points; in `make ci` also the test verdicts | 48:13 | 131:02 |
-| `make formal` | SymbiYosys proofs, 17 tasks | 0:01 to 5:22 per task | 18:53 in all |
-| `make mutants` | Planted one-line faults, each run against its test | 23:02 | 24:15 |
+| `make test-macros` | Four top-level tests on the silicon build (`HG_RAM_MACROS` with the register file models), in `build/test_macros` | 16:19 | 16:18 |
+| `make coverage` | Line and branch coverage of `rtl/` over every test, and the test plan's cover points; in `make ci` also the test verdicts | 60:13 | 158:58 |
+| `make formal` | SymbiYosys proofs, 17 tasks | 0:01 to 11:40 per task | 31:08 in all |
+| `make mutants` | Planted one-line faults, each run against its test | 26:52 | 28:14 |
 | `make test-long` | The long throughput runs, outside CI | | about 17 and 8 minutes |
 | `make synth`, `make synth-unit UNIT=<unit>`, `make pnr`, `make gl-synth`, `make gl` (`make gl-reset` and `make gl-forwarding`), `make gl-rtl` | Synthesis and timing, layout and gate-level tests (see `syn/README.md`) | outside CI | |
 
 The times are from `bash .ci/run` with an empty `HOME` and `CI_JOBS=4` on
-the final sources, on an 8-core machine that ran nothing else. `bash .ci/run` took 48:18 of wall time,
-and `make ci` took 48:13 and 190.0 CPU minutes (user and system). It ran 103
-top-level tests, one of them a listed known failure (`runt_chain_probe`),
-17 unit testbench configurations and the four macro tests. On two cores
-(`taskset -c 0,1`, `CI_JOBS=2`, the Debian packages already installed) and
-on the same sources, `bash .ci/run` took 84:23 of wall time and `make ci`
-167.8 CPU minutes, inside the two-hour limit.
+the final sources, on an 8-core machine that also ran the whole-design
+synthesis, the gate-level targets and unit syntheses, so the CPU times are
+higher than on an idle machine. `bash .ci/run` took 1:00:21 of wall time, and
+`make ci` took 60:13 and 237.8 CPU minutes (user and system). It ran 108
+top-level tests, 17 unit testbench configurations and the four macro tests,
+with no known failure. The two-core time was not measured on these sources:
+a run with `taskset -c 0,1` and `CI_JOBS=2`, started beside the layouts, was
+stopped unfinished after 75 minutes with 62 of the 125 test runs and 10
+targets done. On the sources before, it took 84:23 of wall time and 167.8
+CPU minutes.
 
 ## Measured results
 
@@ -155,16 +159,16 @@ corner. Targets are the requirements'.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| TT start at the XGMII against its scheduled time, 2,984 TT frames on all ports with BE at line rate, core clock 100 ppm off | within 6.4 ns | -4.71 to +0.73 ns | `make test-tt_accuracy` |
+| TT start at the XGMII against its scheduled time, 2,984 TT frames on all ports with BE at line rate, core clock 100 ppm off | within 6.4 ns | -4.71 to +0.63 ns | `make test-tt_accuracy` |
 | TT start at the XGMII with the sync servo correcting rate, four masters and one faulty, core clock 90 ppm off, commits while synchronized, one with a master lost and one with a step held | within 6.4 ns; the commits activate as written | -4.23 to +0.62 ns over 73 TT frames; 4 activations at their cycle, 58 frames of shared streams sent, 0 lost | `make test-sync_reconfig` |
 | Switch time against the correct masters' midpoint from the tenth 50 us integration cycle, four masters re-aligned to within 5 ns of true time at each integration cycle start and drifting at up to 100 ppm within it, and one faulty | within 20 ns | worst -5.9 ns over 110 cycles | `make test-sync_target` |
-| Reconfiguration, 20 commits among three schedules under full load | no TT frame of a shared stream lost, duplicated or outside its window | 308 frames of shared streams sent, 0 lost, 0 unexpected, 0 away from their entry time; 14,090 BE frames offered, 13,965 forwarded | `make test-reconfig_target` |
+| Reconfiguration, 20 commits among three schedules under full load | no TT frame of a shared stream lost, duplicated or outside its window | 308 frames of shared streams sent, 0 lost, 0 unexpected, 0 away from their entry time; 14,090 BE frames offered, 13,967 forwarded | `make test-reconfig_target` |
 | Best-effort loss at full load, random 64 to 1,518-byte frames | none lost | 0 of 1,734 frames lost, 9.69 to 9.80 Gb/s per port, peak occupancy 246 cells (`FREE_CELLS_MIN`) | `make test-throughput_random` |
 | Best-effort loss at full load, 64 and 9,216-byte mix | none lost | 0 of 512 frames lost, 9.84 to 9.97 Gb/s per port, peak occupancy 2,206 cells | `make test-throughput_mix` |
 | Best-effort loss at full load for at least 1 ms per permutation, random 64 to 1,518-byte and 64 and 9,216-byte frames | none lost | 0 of 86,087 and 0 of 12,951 frames lost, peak occupancy 265 and 2,209 cells (`FREE_CELLS_MIN`) | `make test-long` |
 | 64-byte frames on all eight ports | line rate | 14.869 to 14.879 Mframes/s per port, none lost | `make test-line_rate_64` |
 | 69-byte frames on all eight ports | line rate | 14.032 to 14.046 Mframes/s per port, none lost | `make test-line_rate_69` |
-| BE frames of 60 to 300 bytes on every port through bursts of 300, 37 and 47 `TIME_SET_HI` or `CYCLE_LEN` writes 2 to 44 core cycles apart | every frame received and forwarded | 0 of 1,615 and 0 of 1,619 frames lost, no receive error counted | `make test-time_set_burst`, `make test-cycle_len_burst` |
+| BE frames of 60 to 300 bytes on every port through bursts of 300, 37 and 47 `TIME_SET_HI` or `CYCLE_LEN` writes 2 to 44 core cycles apart | every frame received and forwarded | 0 of 1,667 and 0 of 1,636 frames lost, no receive error counted | `make test-time_set_burst`, `make test-cycle_len_burst` |
 | TT frames from the links through 12 rounds of `TIME_SET_HI` bursts under line-rate BE traffic, schedule running | admitted in their window by the cycle position in the new time, and sent by the entry of their admission cycle | 327 of 327 admitted frames sent on time, 360 counted `TT_WINDOW`, 0 receive errors | `make test-tt_admission_set_burst` |
 | 64 to 68-byte BE frames at the smallest gap on every link, with TT frames among them, through chains of `TIME_SET_HI` writes 2 core cycles apart (longest 22.7 us), across a commit and its retire interval | every frame received and forwarded, TT frames admitted and sent as the rules give them | 17,969 BE frames offered, 0 receive errors, 0 unexpected; 160 of 160 TT frames admitted inside a chain sent by the entries of their admission cycle | `make test-recv_chain_min_gap` |
 | 64-byte sync-type frames at the smallest gap on every link through two chains of 3,000 `TIME_SET_HI` writes 2 core cycles apart | every frame received | 8,880 frames offered, 0 receive errors | `make test-sync_frames_chain` |
@@ -172,15 +176,15 @@ corner. Targets are the requirements'.
 | 60 to 64-byte frames at 20 to 40-byte gaps, half of them sync frames, through chains of 3,000 and 2,041 `TIME_SET_HI` writes 2 core cycles apart with the schedule stopped | lower classes at line rate, no frame refused | every egress port at the offered rate over the middle of each chain, frame to copy at most 333 ns inside a chain, 0 refused, 1,648 sync frames whole | `make test-lower_chain_stopped` |
 | BE sync frames backlogged at their projected spacing W(len) + G, in 12 stretches ended by time sets and two rounds of 622-set chains | every sync frame whole at its launch time | 9,466 sync frames whole, 5,054 pairs at the projected spacing, 0 `LATE_LAUNCH`, residence error at most 4.67 ns | `make test-sync_launch_backlog` |
 | Ingress timestamp error, links drifting by ppm | within 5.2 ns | +0.79 to +3.08 ns | `make test-timestamps` |
-| Residence time added to forwarded sync frames under load, time set while queued | within 6.4 ns | worst 2.78 ns | `make test-sync_residence` |
-| Arrival time of host frames offered back to back, in the correction field of forwarded sync frames and in `ARRIVAL_LO/HI` | within 1 ns of the first beat's handshake edge | worst -0.96 ns over 156 sync frames, -0.91 ns over 32 reads | `make test-host_arrival_stamps` |
-| Core clock, post-synthesis, per unit | 575 MHz | all twelve units synthesized alone meet setup at the slow corner, least slack +42.8 ps (`hg_sync`), `hg_policer` on the final sources and the others on sources before the clock-gated RAM read ports; table in `syn/README.md` | `make synth-unit UNIT=...` |
+| Residence time added to forwarded sync frames under load, time set while queued | within 6.4 ns | worst 3.21 ns | `make test-sync_residence` |
+| Arrival time of host frames offered back to back, in the correction field of forwarded sync frames and in `ARRIVAL_LO/HI` | within 1 ns of the first beat's handshake edge | worst -0.96 ns over 156 sync frames, -0.96 ns over 32 reads | `make test-host_arrival_stamps` |
+| Core clock, post-synthesis, per unit | 575 MHz | all twelve units synthesized alone meet setup at the slow corner, least slack +93.2 ps (`hg_egress_lane`), five units on the final sources and the others on sources before the clock-gated RAM read ports; table in `syn/README.md` | `make synth-unit UNIT=...` |
 | Planted one-line faults caught | 30, at most two waived | 44 rows: 40 killed, 2 proved equivalent (M07 by eqy, M05 at its outputs by a miter), 2 waived | `make mutants` |
-| RTL lines and branches run by all tests, and the test plan's cover points | 90% of lines and of branches, every cover point | 99.5% of lines, 98.2% of branches, 45 of 45 cover points | `make coverage` |
+| RTL lines and branches run by all tests, and the test plan's cover points | 90% of lines and of branches, every cover point | 99.2% of lines, 98.0% of branches, 45 of 45 cover points | `make coverage` |
 
 Proofs from `make formal` (SymbiYosys), each at the reduced size given in
 its `.sby` file, one make target per task (`make formal-<task>`). Every task
-passed in the last `make ci`. The longest took 5:22 of wall time (`formal-overlap-invariants`):
+passed in the last `make ci`. The longest took 11:40 of wall time (`formal-overlap-bmc`):
 
 | Property | Result |
 |---|---|
@@ -197,28 +201,31 @@ Each property also runs as concurrent SVA in every top-level test
 Synthesis, layout and gate-level results per unit, each with its make
 target, are tabulated in `syn/README.md`. Every unit of `hg_top`
 synthesized alone at production size met setup at the slow corner after
-pre-placement buffering, on sources before the clock-gated RAM read ports,
-with the least slack in `hg_sync` (+42.8 ps), and hold failed only at flops
-of `hg_mac` that drive its output ports directly (-25.5 ps, with ideal
-clocks). `hg_policer` was synthesized again on the final sources (+205.1 ps).
-The whole design on the final sources fails setup by 94.0 ps (see Sign-off).
+pre-placement buffering, with the least slack in `hg_egress_lane` (+93.2
+ps), and hold failed only at flops of `hg_mac` that drive its output ports
+directly (-25.5 ps, with ideal clocks). `hg_ingress_port`, `hg_queue_port`,
+`hg_sync`, `hg_egress_lane` and `hg_policer` were synthesized on the final
+sources, the others on sources before the clock-gated RAM read ports. The
+whole design on the final sources fails setup by 85.7 ps (see Sign-off).
 
 ## Sign-off
 
 The design is not signed off for release 1.0. The whole design fails setup
-at the slow corner by 94.0 ps on the final sources, the layouts of
-`hg_policer`, `hg_classifier` and `hg_mgmt` failed after two attempts each,
-and `hg_buffer_manager` has had one layout attempt.
+at the slow corner by 85.7 ps on the final sources, `hg_ingress_port` has not
+been laid out since its last changes, the layouts of `hg_policer`,
+`hg_classifier` and `hg_mgmt` failed after two attempts each, and
+`hg_buffer_manager` has had one layout attempt.
 
 | Step | Result | Make target |
 |---|---|---|
-| Whole design synthesized and timed at full size | fails on the final sources: 1,318,879 cells, 2,571 register files and 1,435 clock gates, 857,183 um2, setup -94.0 ps at the slow corner (total -69,045.7 ps), from a decode register of egress queue port 2 through a chain of 16 buffer pairs that pre-placement buffering builds for its fanout into the write data of the link RAM of queue port 8; hold -25.5 ps at the fast corner with ideal clocks. No path from the RC policer's state RAM fails. Before the RC policer gained its stage the same target failed by 111.5 ps on the policer's read-modify-write, and its best figure is -11.7 ps, before the RAM wrappers kept a held read copy | `make synth` |
-| Units synthesized alone at full size | all twelve met setup at the slow corner, the least slack +42.8 ps (`hg_sync`); hold failed only at the output port flops of `hg_mac` (-25.5 ps). `hg_policer` was synthesized on the final sources, every other unit on sources before the clock-gated read ports (table in `syn/README.md`) | `make synth-unit UNIT=...` |
-| Layout on the final sources | `hg_scrubber`, `hg_mac`, `hg_reconfig`, `hg_ingress_port` (port 0), `hg_egress_lane` (port 0, 1,024 dispatch entries) and `hg_queue_manager` (512 cells, 64 streams, two ports) pass: every net routed, 0 router DRC violations, no negative setup or hold slack at either corner | `make pnr-unit UNIT=...` |
-| Layout on older sources, still valid | `hg_host_port`, `hg_time_base` and `hg_sync` passed, and neither their files nor the package types they read have changed since | `make pnr-unit UNIT=...` |
+| Whole design synthesized and timed at full size | fails on the final sources: 1,454,696 cells, 2,571 register files and 1,435 clock gates, 875,308 um2, setup -85.7 ps at the slow corner (total -1,369.8 ps), from `return_repeated_q` of buffer admission through its return and share sums into `apply_from_reserved_q`, an endpoint with +92.1 ps in the synthesis before on the same buffer sources, and -65.5 ps inside the stamp conversion of an ingress port; hold -25.5 ps at the fast corner with ideal clocks. The total negative slack fell from -69,045.7 ps, where the queue port decode, the sync unit's record decision, the TT slot RAM and the staging room of the ingress port failed (R7-41), to -1,369.8 ps. The best figure of this target is -11.7 ps, on sources before the RAM wrappers kept a held read copy | `make synth` |
+| Units synthesized alone at full size | all twelve met setup at the slow corner, the least slack +93.2 ps (`hg_egress_lane`); hold failed only at the output port flops of `hg_mac` (-25.5 ps). `hg_ingress_port`, `hg_queue_port`, `hg_sync`, `hg_egress_lane` and `hg_policer` were synthesized on the final sources, every other unit on sources before the clock-gated read ports (table in `syn/README.md`) | `make synth-unit UNIT=...` |
+| Layout on the final sources | `hg_scrubber`, `hg_mac`, `hg_reconfig`, `hg_sync`, `hg_egress_lane` (port 0, 1,024 dispatch entries) and `hg_queue_manager` (512 cells, 64 streams, two ports) pass: every net routed, 0 router DRC violations, no negative setup or hold slack at either corner | `make pnr-unit UNIT=...` |
+| Layout on older sources, still valid | `hg_host_port` and `hg_time_base` passed, and neither their files nor the package types they read have changed since | `make pnr-unit UNIT=...` |
+| Layout of `hg_ingress_port` | passed on the sources before its receive and timing changes (R7-37, R7-38 and R7-41), at 48,999 cells, and was not laid out on the final sources, where the unit synthesizes to 54,873 cells. Its detailed routing peaked at 21.5 GB before the change, so it cannot run beside the whole-design synthesis or another layout on this machine, and this release's layouts ran out of time first | `make pnr-unit UNIT=hg_ingress_port` |
 | Layout of `hg_policer`, `hg_classifier` and `hg_mgmt` (64 streams) | failed after two attempts each on older sources: the detailed routing of `hg_policer` and `hg_mgmt` did not fit in the machine's 23 GB, and the placement of `hg_classifier` left cells unplaced among its 232 register files. `hg_policer` has changed since and was not attempted again | `make pnr-unit UNIT=...` |
 | Layout of `hg_buffer_manager` at 512 cells | one attempt on older sources, stopped in global routing; its failing path after clock tree synthesis has since been registered | `make pnr-unit UNIT=hg_buffer_manager` |
-| Reduced netlist started from X in Icarus leaves reset with every control output known | passes on the netlist of the final sources (609,870 cells), with the library's clock gate model and register file models that drive X after every read clock edge without a read: `READY` at core cycle 542, every control output known to core cycle 646 | `make gl-reset` |
+| Reduced netlist started from X in Icarus leaves reset with every control output known | passes on the netlist of the final sources (659,051 cells), with the library's clock gate model and register file models that drive X after every read clock edge without a read: `READY` at core cycle 542, every control output known to core cycle 646 | `make gl-reset` |
 | Reduced netlist passes the gate-level forwarding test | passes, 5 of 5 frames in 1,664 core cycles, on the same netlist | `make gl-forwarding` |
 | The same two tests on the RTL at the reduced sizes | both pass, `READY` at core cycle 542, 5 of 5 frames in 1,664 core cycles | `make gl-rtl` |
 
@@ -232,8 +239,8 @@ targets has two ports, 512 cells, 16 streams, 8 buckets and 16 entries
 
 | Item | Reason |
 |---|---|
-| `make synth` on the whole design | Not closed after seven attempts, the last one on the final sources: setup -94.0 ps at the slow corner (total -69,045.7 ps) for 1,318,879 cells, 2,571 register files and 1,435 clock gates (857,183 um2) in 1 h 16 min. The RC policer's read-modify-write, which failed by 111.5 ps before, no longer fails, because its state word is registered as it leaves the RAM (R7-34). The failing path now runs from `decode_queue_q[0]` of egress queue port 2 through a chain of 16 buffer pairs (about 950 ps) that pre-placement buffering builds for the fanout of that register, and through the queue select into the write data of the link RAM of queue port 8. The queue manager is unchanged, and earlier runs reported only their worst path, which lay elsewhere. The best figure of this target stays -11.7 ps, on sources before the RAM wrappers kept a held read copy. A change to the queue port would also need a new layout of `hg_queue_manager`, which did not fit beside the other layouts of this release. Hold fails by 25.5 ps at the fast corner, with ideal clocks, the figure of the flops of `hg_mac` that drive output ports directly. |
-| `make pnr` | Not passed. On the final sources `hg_scrubber`, `hg_mac`, `hg_reconfig`, `hg_ingress_port`, `hg_egress_lane` and `hg_queue_manager` (at its reduced size) pass, `hg_scrubber`, `hg_mac`, `hg_reconfig` and `hg_queue_manager` laid out on sources that differ from the final ones only in package fields they do not read and in files of units they do not contain. `hg_egress_lane` passed in its fourth run: the first ended with one router DRC violation, the second, at the settings of `hg_mac`, outgrew the machine's memory, and the third was stopped when the egress port changed. `hg_host_port`, `hg_time_base` and `hg_sync` passed on older sources, and neither their files nor any package type they read has changed since. `hg_policer`, `hg_classifier` and `hg_mgmt` (at its reduced size) failed after two attempts each on older sources (rows in the layout table of `syn/README.md`): the detailed routing of `hg_policer` and `hg_mgmt` grew past the machine's 23 GB, and the placement of `hg_classifier` left cells unplaced among its 232 register files. `hg_policer` has changed since (R7-34) and was not attempted again. The layout of `hg_buffer_manager` at its reduced size has had one attempt, on older sources, stopped in global routing. A detailed routing holds 6 to 22 GB on this machine, so only one runs at a time. No ECO or metal change was made, so no such script is kept. |
+| `make synth` on the whole design | Not closed after eight attempts, the last one on the final sources: setup -85.7 ps at the slow corner (total -1,369.8 ps) for 1,454,696 cells, 2,571 register files and 1,435 clock gates (875,308 um2) in 2 h 28 min on a machine shared with the CI run and the gate-level targets, peak 10.2 GB. The paths that failed before, from the queue port decode (-94.0 ps), the sync unit's record decision, the TT slot RAM and the staging room of the ingress port, were restructured in the RTL (R7-41). The worst path is now from `return_repeated_q` of buffer admission through its return and share sums into `apply_from_reserved_q`, unchanged RTL whose endpoint had +92.1 ps in the synthesis before, so the mapping of the whole design moves this path by about 180 ps from run to run. The next is -65.5 ps inside the stamp conversion of ingress port 2 (`half_pipe_q` to `partial_q`). Neither has been restructured. The best figure of this target stays -11.7 ps, on sources before the RAM wrappers kept a held read copy. Hold fails by 25.5 ps at the fast corner, with ideal clocks, the figure of the flops of `hg_mac` that drive output ports directly. |
+| `make pnr` | Not passed. On the final sources `hg_scrubber`, `hg_mac`, `hg_reconfig`, `hg_sync`, `hg_egress_lane` and `hg_queue_manager` (at its reduced size) pass, `hg_scrubber`, `hg_mac` and `hg_reconfig` laid out on sources that differ from the final ones only in package fields they do not read and in files of units they do not contain. `hg_host_port` and `hg_time_base` passed on older sources, and neither their files nor any package type they read has changed since. `hg_ingress_port` passed on the sources before its receive and timing changes and has not been laid out on the final sources: its detailed routing peaked at 21.5 GB before the change, so it can run only alone on this machine, and the whole-design synthesis, the CI runs and the other layouts of this release took the time first. `hg_policer`, `hg_classifier` and `hg_mgmt` (at its reduced size) failed after two attempts each on older sources (rows in the layout table of `syn/README.md`): the detailed routing of `hg_policer` and `hg_mgmt` grew past the machine's 23 GB, and the placement of `hg_classifier` left cells unplaced among its 232 register files. `hg_policer` has changed since (R7-34) and was not attempted again. The layout of `hg_buffer_manager` at its reduced size has had one attempt, on older sources, stopped in global routing. A detailed routing holds 6 to 22 GB on this machine, so only one runs at a time. No ECO or metal change was made, so no such script is kept. |
 | Gate-level tests | The top-level testbench of `dv/tb` needs eight ports and is not run on a netlist. The reduced netlist runs only `make gl-reset` and `make gl-forwarding`, without delays. |
 | Hold at output ports | -25.5 ps (total -2,220.9 ps) in `hg_mac` at `rx_count_gray_o`, `xgmii_txd_o` and `xgmii_txc_o`, on flops that drive an output port directly, after synthesis with ideal clocks. The output delays count from the clock's arrival at a flop of the unit, so in layout these ports need about 64 ps of path after their flop, which hold repair adds (+7.3 ps in the layout of `hg_mac`). |
 | Queue discard double fault | A multicast frame whose copies are discarded in two queues, by two independent uncorrectable queue link errors while it is queued on both, is counted by both discards. `LOST_CELLS` then reads up to that frame's cells too high while other frames are in use, and the admission charge of its ingress port and class up to as many cells too low. Both are exact again once the buffer drains. The limits are specified under Queue link errors and checked by `queue_ecc_double_fault`. |
@@ -261,6 +268,8 @@ targets has two ports, 512 cells, 16 streams, 8 buckets and 16 entries
 | Host frames across a step | A host frame whose first beat is taken before a step and whose start word reaches the ingress port after it gets its arrival in the new timeline, as a receive stamp does, up to 1 ns off, and its sync record is not marked `STEP` although the step took effect after its first beat. |
 | Cycle length changes | The specification gives no cycle in which a `CYCLE_LEN` write takes effect. `STATUS.CYCLE_VALID` falls about two core cycles after the write, so a frame converted in those two cycles is judged on the old length. `tt_admission_after_set` starts its frames at least 20 ns after the write. An arrival before the wrap of synchronized time at 2^64 that is converted on a valid position after the wrap borrows a full cycle length from cycle 0, which is wrong when the last cycle before the wrap was cut short. |
 | Gated read clocks in layout | Clock tree synthesis builds a tree of its own below each read clock gate and does not balance it with the flop tree. In `hg_ingress_port` the gated read clocks of the staging RAM reached the macros about 250 ps before the flop clocks reached the flops, so the short paths from the macros into flops failed hold by 19.4 ps at the slow corner after routing until hold repair was given a margin of 40 ps. The skew in the passing layouts of `hg_mac`, `hg_reconfig` and `hg_queue_manager` was not read out. |
+| Launch lane rule under drift | A frame with a launch time less than 4,096 ns after the one before it takes the lane after its nearest one when the nearest lies fewer whole lanes after that frame's lane than their launch times are apart (XGMII transmit). The rule counts whole lanes in continuous time, so a long unbroken run of such frames, each lifted a lane, could build up the difference between the transmit clock and continuous time, and a frame could then be late by a lane. It needs about 1 ns built up over consecutive lifted launches, and no test has produced it. |
+| Two-core CI time | Not measured on the final sources (see Running). `make ci` used 237.8 CPU minutes on the 8-core machine while the synthesis ran beside it, against 190.0 on an idle machine before, and 167.8 minutes had taken 84:23 on two cores, so the two-core run may now come close to the two-hour limit. `formal-overlap-bmc` takes 11:40, up from under 5:22. |
 | Short frames on every link at once | The classifier takes one lookup per core cycle and admission one end record per core cycle for all nine ingress ports together. Runts and frames that end within their FCS can start 16 bytes (12.8 ns) apart on a link, and a sustained run of them on all eight links at once brings 1.09 frames per core cycle, so the receive FIFOs fill and frames are cut or dropped. A probe simulation with such frames alone on every link lost frames. The receive rule of XGMII receive has no exception for it, and no test runs that load. `runt_chain_long` loads three links this way. |
 | Lower classes through chains of sets | While the schedule runs, lower classes wait while the cycle position is invalid and through the seek after it (specified), so an unbroken chain of time sets, steps or `CYCLE_LEN` writes keeps RC and BE frames in the buffer for as long as it lasts. In the receive chain tests, whose links receive at the smallest gap and so faster than an egress port sends, BE residence reached 26 us over chains of 10.4 us, far below the buffer thresholds. A chain of tens of microseconds at full load would fill the shares of the ingress ports and refuse frames at buffer admission. No test runs one. |
 | Time sets in quick succession | The specification does not say what a `TIME_SET_HI` write does when it follows another within the 8 core cycles it takes to apply, gives no lower bound for `CYCLE_LEN` while the schedule is stopped, and gives no reference cycle for the end of the retire interval. The burst tests check only the effect of the last set and keep their frames clear of the others. |

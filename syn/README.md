@@ -120,21 +120,25 @@ fill.
 
 | `make synth` | Cells | Register files | Clock gates | Area (um2) | Setup (ps) | Hold (ps) |
 |---|---|---|---|---|---|---|
-| `hg_top` | 1,318,879 | 2,571 | 1,435 | 857,183 | -94.0 | -25.5 |
+| `hg_top` | 1,454,696 | 2,571 | 1,435 | 875,308 | -85.7 | -25.5 |
 
-The whole design was synthesized on the final sources in 1 h 16 min, with a
-peak of 9.4 GB in pre-placement buffering. No path from the RC policer's
-state RAM fails any more, since its read data ends at a register. Setup at
-the slow corner misses by 94.0 ps (total -69,045.7 ps) on a path that did not
-fail before: from `decode_queue_q[0]` of egress queue port 2 through a chain
-of 16 buffer pairs (about 950 ps) that pre-placement buffering builds for the
-fanout of that register, then the queue select into the write data of the
-link RAM of queue port 8. Before the RC policer gained its stage, the whole
-design missed by 111.5 ps on the policer's read-modify-write, with the
-clock-gated read ports alone by 23.9 ps, and before the wrappers kept a held
-copy of the read word by 11.7 ps. Hold fails at the fast corner by 25.5 ps
-(total -14,703.8 ps), the figure of the flops that drive output ports
-directly in `hg_mac` synthesized alone, with ideal clocks.
+The whole design was synthesized on the final sources in 2 h 28 min on a
+machine shared with the CI run, with a peak of 10.2 GB. Setup at the slow
+corner misses by 85.7 ps (total -1,369.8 ps), from `return_repeated_q` of
+buffer admission through its return and share sums into
+`apply_from_reserved_q`. That endpoint had +92.1 ps in the synthesis before,
+on the same buffer sources. The next path misses by 65.5 ps inside the stamp
+conversion of ingress port 2. The groups that failed before (total
+-69,045.7 ps, worst -94.0 ps from `decode_queue_q[0]` of queue port 2 through
+a chain of 16 buffer pairs into the link RAM write data of queue port 8, the
+sync unit's record decision at -80.6 ps, the TT slot RAM at -21.5 ps and the
+staging room of ingress port 0 at -11.6 ps) were restructured (R7-41 of the
+design review). Before the RC policer gained its stage, the whole design
+missed by 111.5 ps on the policer's read-modify-write, with the clock-gated
+read ports alone by 23.9 ps, and before the wrappers kept a held copy of the
+read word by 11.7 ps. Hold fails at the fast corner by 25.5 ps (total
+-14,703.8 ps), the figure of the flops that drive output ports directly in
+`hg_mac` synthesized alone, with ideal clocks.
 
 | `make synth-unit UNIT=` | Sources | Cells | Register files | Area (um2) | Setup (ps) | Hold (ps) |
 |---|---|---|---|---|---|---|
@@ -179,7 +183,7 @@ between two units is checked only by `make synth`. The hold figure of
 | `hg_classifier` | production | earlier | 79,968 before clock tree synthesis | | | | -540.3 after placement | | fails after two attempts: detailed placement, and with `DETAIL_PLACEMENT_ARGS` the clock tree's legalization, left cells unplaced among its 232 register files |
 | `hg_egress_lane` | production, port 0 | current | 56,293 | 11,731 | 51,452, 0 | 0 | +55.3 | +11.2 | pass (detailed routing peaks at 18.2 GB on 4 threads) |
 | `hg_buffer_manager` | `CELLS` 512 | earlier | 109,618 after clock tree synthesis | | | | -252.3 after clock tree synthesis | +0.1 after clock tree synthesis | one attempt, not finished: stopped in global routing. The failing path, from `share_i` through the share lookup, has since been registered |
-| `hg_queue_manager` | `CELLS` 512, `STREAMS` 64, `QUEUE_PORTS` 2, `SLOT_PORTS` 2 | current | 59,065 | 10,281 | 57,537, 0 | 0 | +208.7 | +19.0 | pass, second attempt: the first ended global routing with one overflowed edge |
+| `hg_queue_manager` | `CELLS` 512, `STREAMS` 64, `QUEUE_PORTS` 2, `SLOT_PORTS` 2 | current | 61,789 | 10,657 | 60,181, 0 | 0 | +195.5 | +2.8 | pass (detailed routing peaks at 20.0 GB on 4 threads) |
 | `hg_mgmt` | `STREAMS` 64 | earlier | 78,564 before routing | 12,301 | 76,790, not routed | | +113.7 after global routing | -2.4 after global routing | fails after two attempts: detailed routing did not fit in the machine's 23 GB |
 
 Sources are current where the unit was laid out on the sources of this
@@ -196,7 +200,7 @@ positive in every routed unit.
 
 | Target | Runs | Result |
 |---|---|---|
-| `make gl-synth` | synthesis of `hg_top` at `GL_SIZES` (two MAC ports, 512 cells, 16 streams, 8 buckets, 16 dispatch entries) into `build/syn/gl/` | 609,870 cells, 112,223 um2, on the final sources, 18 min on a loaded machine, peak memory 2.8 GB |
+| `make gl-synth` | synthesis of `hg_top` at `GL_SIZES` (two MAC ports, 512 cells, 16 streams, 8 buckets, 16 dispatch entries) into `build/syn/gl/` | 659,051 cells, 117,932 um2, on the final sources, 32 min on a loaded machine, peak memory 2.8 GB |
 | `make gl-timing` | timing of that netlist as in `make synth` | not run |
 | `make gl-reset` | reset release, `STATUS` polled until `READY`, `ID` read, 100 more core cycles | passes on the netlist of the final sources, with the library's clock gate model and register file models that drive X after every read clock edge without a read, `READY` at core cycle 542, every control output known to core cycle 646 |
 | `make gl-forwarding` | two streams written, five frames sent between the two ports and one to an unknown address, every transmitted frame compared with bytes and an FCS computed in the testbench | passes, 5 of 5 frames in 1,664 core cycles, on the same netlist |
